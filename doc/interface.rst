@@ -1,0 +1,222 @@
+Interface
+=========
+
+Chartreuse-LLC is a write-back, write-allocate cache slice between an upstream AXI4 interconnect and a downstream AXI4
+memory port. This document specifies everything seen at its ports and registers. Build parameters are given in
+:doc:`microarchitecture`. Widths below are for every build unless a parameter is named.
+
+Clock and reset
+---------------
+
+=========== ====== ==============================================================================================
+Port        Dir    Description
+=========== ====== ==============================================================================================
+i_clk       in     the only clock, 480 MHz
+i_rst_n     in     synchronous active-low reset for the whole block and all four interfaces
+=========== ====== ==============================================================================================
+
+While ``i_rst_n`` is low every ready and valid output is low, and no port accepts a transfer. Reset loses every line and
+all dirty data and ends every outstanding transaction, so the upstream master, the memory and the TRNG must be reset with
+the block. After reset the block clears its state arrays (``SETS`` cycles) and draws its salts from the TRNG. AWREADY,
+WREADY and ARREADY stay low until both are done and ``STATUS.INIT_DONE`` is 1. The APB port works from the first cycle
+after reset.
+
+Upstream port
+-------------
+
+An AXI4 slave with 256-bit data, 8-bit IDs and 48-bit addresses. ``AxUSER[3:0]`` carries the requester domain.
+
+============================================ ======= ======================================================
+Port                                         Dir     Notes
+============================================ ======= ======================================================
+i_s_aw{valid,id,addr,len,size,burst,lock}    in      AW channel, ``o_s_awready`` out
+i_s_awcache, i_s_awprot, i_s_awqos           in      ignored
+i_s_awuser[3:0]                              in      domain
+i_s_w{valid,data,strb,last}                  in      W channel, ``o_s_wready`` out
+o_s_b{valid,id,resp}                         out     B channel, ``i_s_bready`` in
+i_s_ar{valid,id,addr,len,size,burst,lock}    in      AR channel, ``o_s_arready`` out
+i_s_arcache, i_s_arprot, i_s_arqos           in      ignored
+i_s_aruser[3:0]                              in      domain
+o_s_r{valid,id,data,resp,last}               out     R channel, ``i_s_rready`` in
+============================================ ======= ======================================================
+
+Accepted transactions
+~~~~~~~~~~~~~~~~~~~~~
+
+A legal transaction is one or two 256-bit beats inside one 64-byte line.
+
+========= ====== ======= ========================================= ============================================
+AxBURST   AxLEN  AxSIZE  Address                                   Beats (line half of beat 0, beat 1)
+========= ====== ======= ========================================= ============================================
+INCR      0      0 .. 5  any                                       half ``addr[5]``
+INCR      1      5       ``addr[5] == 0`` (low bits free)          half 0, half 1
+WRAP      1      5       32-byte aligned                           half ``addr[5]``, the other half
+========= ====== ======= ========================================= ============================================
+
+A read beat carries its whole 32-byte half of the line on all 256 bits, whatever AxSIZE is. A write beat writes the bytes
+of its half whose WSTRB bits are set. WSTRB is used as given, so a master issuing a narrow write must set only the
+strobes of its bytes.
+
+Every other request is erroneous: a FIXED burst, WRAP with AxLEN 0, AxLEN above 1, AxLEN 1 with AxSIZE below 5, INCR of two
+beats starting in the upper half, and a domain at or above ``DOMAINS``. An erroneous request completes with SLVERR and
+touches neither the cache nor memory. A read returns ``AxLEN + 1`` beats of zero data with SLVERR and RLAST on the last. A
+write accepts all ``AxLEN + 1`` W beats, drops them, and returns BRESP SLVERR after the last.
+
+AxLOCK is ignored: an exclusive request is served as a normal access and answered OKAY, which tells the master that
+exclusive access is not supported. The block never returns EXOKAY. RRESP and BRESP are OKAY for a request served from the
+cache or from memory, and SLVERR when the memory answered its line fill with SLVERR or DECERR.
+
+Write data follows AW order, as AXI4 requires. A W beat may arrive before its AW is accepted.
+
+Ordering
+~~~~~~~~
+
+=========================================================== ================================================
+Requests                                                    Outcome
+=========================================================== ================================================
+same direction, same ID                                     responses in request order
+same direction, IDs equal in bits [3:0]                     responses in request order (the block orders by
+                                                            ``ID[3:0]``, which AXI allows)
+same direction, different ``ID[3:0]``                       any order
+read and write, any IDs                                     any order
+two requests to one line, any IDs, domains or directions    performed in one order, the order in which the
+                                                            block decides them; a read returns every write
+                                                            performed before it and none after
+=========================================================== ================================================
+
+A read that follows the B response of a write to the same line returns that write's data. A read and a write to one line
+that are both outstanding may be performed in either order. Two writes to one line that are both outstanding may be
+performed in either order, and the bytes that both set come from the one performed last.
+
+The port does not accept a request whose direction and ``ID[3:0]`` match a request still waiting for admission from
+another domain, or, for an erroneous request, from a legal one. The request waits on its channel until the earlier ones
+are admitted.
+
+Flow control
+~~~~~~~~~~~~
+
+Requests wait in a queue per domain and direction (four entries each). Admission is weighted round-robin over the
+domains with a request ready, and a domain keeps the grant for up to ``WEIGHT`` consecutive admissions. A request is
+ready when its domain has an MSHR token, an MSHR entry is free overall, its response space is free and, for a write, its
+data has all arrived. A domain has ``MSHR_QUOTA - MSHR_IN_USE`` tokens, or none when that is negative. A request holds its
+token until it responds or, if it hit or joined another miss, until its lookup completes.
+
+AXI4 has no flow control per domain. When the head request of one domain's queue is full, that channel stalls for every
+domain until the queue drains. Requesters are expected to bound their outstanding requests, as cores do. The isolation
+figures in the README are measured under that assumption.
+
+Timing
+~~~~~~
+
+Outside a re-key, with the R channel ready and no older request waiting in the same bucket, a read hit returns its first
+beat 7 cycles after the AR handshake (cycle 0). The R channel can be 100% busy with read hits.
+
+Downstream port
+---------------
+
+An AXI4 master with 256-bit data, 8-bit IDs and 48-bit addresses.
+
+=============================================== ======= ================================================
+Port                                            Dir     Notes
+=============================================== ======= ================================================
+o_m_aw{valid,id,addr,len,size,burst}            out     ``i_m_awready`` in
+o_m_w{valid,data,strb,last}                     out     ``i_m_wready`` in
+i_m_b{valid,id,resp}                            in      ``o_m_bready`` out
+o_m_ar{valid,id,addr,len,size,burst}            out     ``i_m_arready`` in
+i_m_r{valid,id,data,resp,last}                  in      ``o_m_rready`` out
+=============================================== ======= ================================================
+
+Every downstream transaction is one whole line: AxLEN 1, AxSIZE 5, INCR, line-aligned address, beat 0 the lower half.
+Writes set every strobe. ``ARID`` is below ``MSHRS`` and ``AWID`` below 8. An ARID or AWID is not reused until its
+transaction has completed, so the memory may answer different IDs in any order and may interleave read beats of
+different IDs.
+
+The block reads a line once per miss. It writes a line back when a dirty line leaves the cache: by eviction, by the
+re-key walker, or when a miss of a domain that cannot allocate wrote the line. A write that covers the whole line with
+every strobe set allocates without reading memory. The block never has a read and a write of the same line outstanding
+downstream at once, and never two writes of one line, so memory may order reads and writes freely.
+
+A line fill answered with SLVERR or DECERR on either beat installs nothing, and the requests waiting for that line
+complete with SLVERR (write data dropped). A writeback answered with SLVERR or DECERR loses that line's data. Its address
+is captured in ``WB_ERR_ADDR`` if ``IRQ_STATUS.WB_ERROR`` was clear, and ``WB_ERROR`` is set.
+
+TRNG port
+---------
+
+=============== ====== ==============================================================
+Port            Dir    Description
+=============== ====== ==============================================================
+i_trng_valid    in     a random word is offered
+o_trng_ready    out    the block takes the word when both are high
+i_trng_data     in     32-bit word
+=============== ====== ==============================================================
+
+The block draws words after reset and on each re-key, in this order and nowhere else. For each bank ``i = 0 .. R-1``:
+``salt_left[i][31:0]``, ``salt_left[i][63:32]``, then ``salt_right[i]`` (its low ``INDEX_BITS`` bits are used). A
+``salt_left`` of zero is discarded and both its words are drawn again. Then the candidate-choice LFSR seed, drawn again
+while zero. A stalled TRNG delays initialization or the re-key and never stalls traffic during a re-key.
+
+Placement
+---------
+
+A line address ``A`` (bits 47:6 of the byte address) is ``{tag, index}`` with ``index`` its low ``INDEX_BITS`` bits.
+Line ``A`` can sit in bank ``i`` only at set ``H(tag, ks[i]) ^ salt_right[i] ^ index``, with the salts of the epoch it
+was installed in. ``H`` and the key stream ``ks`` are defined in :doc:`microarchitecture` (section Salted placement).
+A miss installs the line in one of the R candidates, chosen by the candidate-choice LFSR, within the ways its domain may
+use. Inside a set an invalid way is used first, otherwise tree-PLRU chooses.
+
+Domains
+-------
+
+Each domain has a way mask, an occupancy cap, an MSHR quota and an admission weight. A line is owned by the domain whose
+miss installed it, and a hit from any domain is served from it. A miss of domain ``d`` installs only in ways of
+``WAY_MASK[d]``. While ``OCCUPANCY[d] < OCC_CAP[d]`` it uses the chosen candidate. At the cap it replaces one of its own
+lines, in the chosen candidate if that set holds one, otherwise in the next candidate in bank rotation that does. When
+no way can be used the request is served without installing the line: a read returns the data, and written data goes
+to memory. With disjoint way masks no domain evicts another's lines.
+
+Re-key
+------
+
+Writing ``CMD.REKEY`` starts a re-key. The block draws new salts from the TRNG while traffic runs. It then waits for its
+lookup pipeline to drain (a few cycles), switches to the new salts and starts a walk over every set, during which
+``STATUS.WALKING`` is 1. Lines installed under the old salts stay readable during the walk: a miss under the new salts
+looks up the old candidates before reading memory and moves a line it finds. The walk writes back dirty old lines and
+invalidates clean ones. When it ends, ``IRQ_STATUS.REKEY_DONE`` is set and ``STATUS.REKEY_BUSY`` clears. A read hit may
+take longer than 7 cycles during a re-key. Every request completes with the same data as without a re-key.
+
+Registers
+---------
+
+APB3 with a 12-bit address, 32-bit data and no wait states (PREADY is high whenever ``i_rst_n`` is). A transfer to an
+unmapped offset, a write to a read-only register and a refused write complete with PSLVERR and change nothing. A read of
+an unmapped offset returns zero. The salts cannot be read.
+
+==================== ======= ====== ====================================================================
+Offset               Name    Access Fields
+==================== ======= ====== ====================================================================
+0x000                ID      RO     ``32'h4348_4C01``
+0x004                CONFIG  RO     [3:0] log2(R), [8:4] WAYS, [15:9] MSHRS, [19:16] DOMAINS,
+                                    [23:20] INDEX_BITS - 6, [31:24] capacity in 64 KiB units
+0x008                STATUS  RO     [0] INIT_DONE, [1] REKEY_BUSY, [2] WALKING, [3] EPOCH
+0x00C                CMD     WO     [0] REKEY. Refused while REKEY_BUSY or before INIT_DONE.
+                                    Reads return zero.
+0x010                IRQ_STATUS RW1C [0] REKEY_DONE, [1] WB_ERROR
+0x014                IRQ_ENABLE RW  [1:0]
+0x018                WB_ERR_ADDR_LO RO byte address [31:0] of the captured failed writeback
+0x01C                WB_ERR_ADDR_HI RO [15:0] byte address [47:32]
+0x100 + 0x20 d       WAY_MASK RW    [WAYS-1:0], reset all ones
+0x104 + 0x20 d       OCC_CAP  RW    lines, reset ``R * SETS * WAYS``
+0x108 + 0x20 d       MSHR_QUOTA RW  entries, reset ``MSHRS / DOMAINS``; refused if the quotas would sum
+                                    above ``MSHRS``
+0x10C + 0x20 d       WEIGHT   RW    [3:0], reset 1, 0 acts as 1
+0x110 + 0x20 d       OCCUPANCY RO   lines owned by domain d
+0x114 + 0x20 d       HIT_COUNT RO   requests of domain d that hit, wrapping
+0x118 + 0x20 d       MISS_COUNT RO  requests of domain d that missed, wrapping
+0x11C + 0x20 d       MSHR_IN_USE RO entries held by domain d
+==================== ======= ====== ====================================================================
+
+Per-domain registers exist for ``d < DOMAINS``. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
+Configuration written under traffic applies to requests decided after the write. Lowering a quota below the entries in
+use blocks that domain's admission until enough complete. A request counts once in HIT_COUNT or MISS_COUNT, at its first
+lookup. The C header ``sw/cht_llc_regs.h`` gives these offsets and fields.

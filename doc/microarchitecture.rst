@@ -1,0 +1,344 @@
+Microarchitecture
+=================
+
+Chartreuse-LLC is one slice of a memory-side last-level cache. Requests arrive on an AXI4 slave port tagged with a requester
+domain, pass weighted round-robin admission into a single tag pipeline, and either hit in one of R salted candidate sets or
+wait in the MSHR file for memory. Every change to the tag and state arrays is an op in the tag pipeline, every op reads before
+it writes, and the data path executes the array commands that the pipeline decides in decision order.
+
+Build parameters
+----------------
+
+The RTL is one source tree. A build is selected with the macros ``CHT_CAPACITY_KIB``, ``CHT_R``, ``CHT_WAYS``, ``CHT_MSHRS``
+and ``CHT_DOMAINS``, and every size that follows from them is derived in ``cht_pkg``.
+
+============ ======= ============================================
+Macro        Default Other builds
+============ ======= ============================================
+CAPACITY_KIB 2048    256 (layout build)
+R            4       1, 2, 8
+WAYS         16      8
+MSHRS        32      16
+DOMAINS      8       4
+============ ======= ============================================
+
+``SETS = CAPACITY / (64 * WAYS * R)`` per bank, ``INDEX_BITS = log2(SETS)``, ``TAG_BITS = 42 - INDEX_BITS``. A line address is
+``{tag, index}``, the upper 42 bits of the 48-bit physical address.
+
+Units
+-----
+
+================= ============================================================================================
+Module            Contents
+================= ============================================================================================
+cht_up_port       AXI4 slave, burst checks, ingress queues per domain, write data buffer, admission, R and B
+                  queues with space reservation, same-ID guard across domains
+cht_tag_pipe      op arbiter, hash stage, R tag banks and R state banks, compare, decision, bypass, init sweep,
+                  candidate-choice LFSR; contains cht_dom_alloc and 2R instances of cht_hash
+cht_dom_alloc     victim choice at FILL (way masks, occupancy caps, own-line eviction, masked tree-PLRU) and the
+                  occupancy counters
+cht_hash          one Toeplitz hasher, one AND level and a XOR tree
+cht_mshr          MSHR entries, line CAM, target lists, order tickets, WAIT chains, writeback hazards, downstream
+                  AR, target service, FILL, REPLAY and PROBE_OLD requests
+cht_data_path     data array, fill buffer, writeback buffer, in-order command queue, address restoration,
+                  downstream AW, W, B and R
+cht_salt_mgr      TRNG intake, salts and key streams for both epochs, candidate LFSR seed, epoch flip, re-key
+                  walker
+cht_apb_regs      APB3 register file, counters, error capture, interrupt
+cht_ram_1rw       single-port RAM wrapper (behavioral model, ASAP7 fakeram mapping)
+cht_ram_1r1w      one-read one-write RAM wrapper (behavioral model, ASAP7 fakeregfile mapping)
+================= ============================================================================================
+
+Salted placement
+----------------
+
+For candidate ``i`` and epoch value ``e`` the set in bank ``i`` is ``H(tag, salt_left[i][e]) ^ salt_right[i][e] ^ index``.
+
+``H`` is an LFSR-based Toeplitz hash. ``salt_left`` seeds a 64-bit Fibonacci LFSR with polynomial
+``x^64 + x^63 + x^61 + x^60 + 1``. It shifts left, and the feedback bit ``s[63] ^ s[62] ^ s[60] ^ s[59]`` enters at bit 0.
+Column ``j`` of the hash matrix (``j = 0 .. TAG_BITS-1``) is the low ``INDEX_BITS`` bits of the state after ``j`` steps, and
+``H`` is the XOR of the columns whose tag bit is 1.
+
+The matrix is Toeplitz, so it is fixed by ``KS_BITS = INDEX_BITS + TAG_BITS - 1`` diagonal bits, the key stream ``ks``. With
+``s_k`` the LFSR state after ``k`` steps,
+
+* ``ks[INDEX_BITS-1-m] = salt_left[m]`` for ``m = 0 .. INDEX_BITS-1``,
+* ``ks[INDEX_BITS-1+k] = s_k[0]`` for ``k = 1 .. TAG_BITS-1``,
+
+and ``H[b] = XOR over j of tag[j] & ks[j - b + INDEX_BITS - 1]`` (``cht_pkg::toeplitz``). The salt manager computes ``ks``
+when a salt is loaded, one LFSR step a cycle, and holds it in flops. A hasher is then one AND level and a XOR tree of
+depth ``ceil(log2(TAG_BITS))``.
+
+Salts are drawn from the TRNG port in this order, for each bank ``i = 0 .. R-1``: ``salt_left[i][31:0]``,
+``salt_left[i][63:32]``, ``salt_right[i]`` (low ``INDEX_BITS`` bits of the word). A ``salt_left`` of zero is discarded and
+both of its words are drawn again. The candidate-choice LFSR seed follows as one word, and a zero seed is drawn again.
+
+The candidate-choice LFSR is a 32-bit Galois LFSR with polynomial ``x^32 + x^22 + x^2 + x + 1``. One step is
+``s = s[0] ? (s >> 1) ^ 32'h80200003 : s >> 1``. Each FILL decision advances it by 8 steps, and the chosen bank is the
+low ``log2(R)`` bits of the new state (bank 0 when R is 1).
+
+Tag pipeline
+------------
+
+Stages
+~~~~~~
+
+======= ========= ==============================================================================================
+Cycle   Stage     Work
+======= ========= ==============================================================================================
+0       --        AR or AW and W handshakes, request written into its ingress queue
+1       issue     admission picks a domain, the arbiter issues one op, reservations taken, op into ``t1``
+2       hash      2R Toeplitz hashers compute current and previous candidate sets, registered into ``t2``
+3       read      tag and state banks read at the sets of ``t2`` (address driven in this cycle)
+4       compare   RAM outputs, bypass, R x WAYS compare, MSHR view, decision ``dec4`` (combinational);
+                  MSHR, order tickets, occupancy counters and the choice LFSR update at the end of this cycle
+5       act       ``dec5`` registered; tag and state writes; data path command; token and space returns
+6       data      data array output, R queue write at the end of the cycle
+7       --        first R beat valid
+======= ========= ==============================================================================================
+
+A read hit therefore returns its first beat 7 cycles after AR acceptance, inside the 9-cycle requirement.
+
+Arbiter
+~~~~~~~
+
+At most one op issues a cycle. The priority is WALK when it has waited ``WALK_STARVE_SLOTS`` (16) issue slots, then FILL,
+then REPLAY and PROBE_OLD, then NEW, then WALK. A starved WALK also takes the next free writeback entry ahead of FILL, so
+write-miss traffic cannot stall a re-key.
+
+An op issues only when everything it can need further on is reserved:
+
+====================== ======================================================================================
+Op                     Reserved at issue
+====================== ======================================================================================
+NEW read, REPLAY read  one R queue line (``r_free >= 1``), one data command slot
+NEW write, REPLAY      one B queue entry (``b_free >= 1``), one data command slot
+write
+NEW error              as its direction
+FILL                   one writeback entry (``wb_free >= 1``), one data command slot
+WALK                   one writeback entry, one data command slot
+PROBE_OLD              one data command slot
+====================== ======================================================================================
+
+The MSHR file reserves response space for target service only when the free count is at least 2, and the data path
+accepts an MSHR command only when ``dq_free >= 2``. Both can then reserve in the same cycle as the arbiter without a
+combinational handshake.
+
+No op issues while ``i_hold`` is set. No op issues in the cycle two after a FILL, because the FILL writes its tag row in
+that op's read cycle and the tag banks have one port.
+
+Bypass
+~~~~~~
+
+Tag and state writes happen in stage 5 from ``dec5``. The op in stage 4 takes the stage-5 row of the same bank and set
+(tag row and state row) instead of its RAM output. The state banks are 1R1W, so the op in stage 4 also takes the row written
+one cycle earlier (stage 6) when it read in that write cycle. The FILL bubble removes the stage-6 case for tag rows. Every op
+therefore sees the tag and state writes of every op ahead of it, and a stream of hits to one line runs at full rate.
+
+Decisions
+~~~~~~~~~
+
+The compare stage forms ``dec4`` from the hit vector, the MSHR view (``mshr_view_t``) and the op. A way hits when it is
+valid, its tag matches and its epoch bit equals the epoch searched. At most one way hits.
+
+=============== ====================================================== =============================================
+Op              Condition                                              Decision
+=============== ====================================================== =============================================
+NEW             request is erroneous                                   ERR if due, else ERR_HOLD
+NEW             line has a WAIT entry                                  WAIT behind the line's WAIT tail
+NEW, REPLAY     hit                                                    HIT if due, else HIT_HOLD
+NEW, REPLAY     miss, line entry accepts targets                       MISS_MERGE
+NEW, REPLAY     miss, line entry full or its FILL issued               WAIT on the line entry
+NEW, REPLAY     miss, no line entry                                    MISS_ALLOC
+FILL            allocator finds a way                                  FILL (victim written back if dirty)
+FILL            no eligible way                                        FILL_BYPASS (line written back if dirty)
+PROBE_OLD       hit in the previous epoch                              PROBE_HIT (line moves into the entry)
+PROBE_OLD       miss                                                   PROBE_MISS
+WALK            --                                                     WALK (see Re-key)
+=============== ====================================================== =============================================
+
+``due`` means the request's order ticket is the next to respond in its bucket. A REPLAY of a WAIT entry does not check for
+WAIT entries of its own line, because it is the oldest of them when it replays.
+
+Same-ID order
+-------------
+
+Responses leave through one in-order R queue and one in-order B queue. Requests are ordered by tickets instead of
+pointers. Each direction has ``BUCKETS`` (16) buckets, chosen by ``ID[3:0]``, and each bucket an issue counter and a done
+counter. A NEW request takes ``ticket = issue[b]`` at its first decision and the issue counter advances. A request is *due*
+when ``done[b] == ticket``. It may push its response only when due, and the push commits (the done counter advances) in
+the cycle its command is queued. Commands are executed in order, so pushes leave in ticket order within a bucket.
+Requests of different buckets complete in any order. Requests whose IDs share the low four bits are ordered as if they
+shared an ID, which is conservative.
+
+A hit that is not due is still performed at its decision, so that it keeps its place in the line's order. A read copies the
+line into the entry's fill buffer slot, and a write merges into the array. The entry (HELD) then pushes the response when
+it is due. This replaces the replay of waiting hits, so a same-ID hit stream runs at full rate and a waiting hit never
+replays.
+
+Admission orders requests of one bucket only within a domain queue. The upstream port therefore does not accept a request
+while its bucket has requests queued for another domain (erroneous requests count as one more domain), and the tickets of
+one bucket follow AXI arrival order.
+
+MSHR file
+---------
+
+Entries
+~~~~~~~
+
+Each admitted request holds one domain token and one global entry count from admission until its decision, and keeps it
+while it holds an MSHR entry. A hit that is due, an error that is due and a merge return both at the decision.
+
+=========== ============================================================================================
+State       Meaning
+=========== ============================================================================================
+FREE        unused
+PROBE       line entry during a walk, waiting for its PROBE_OLD pass
+MISS        line entry, memory read to issue (after same-line writebacks have their B) or outstanding
+READY       line entry, data in the fill buffer, targets being served
+FILLQ       line entry, every target served, FILL requested
+FILLING     line entry, FILL issued
+WAIT        one request waiting for an event, then REPLAY
+HELD        one request performed and waiting for its ticket
+DRAIN       released by the pipeline, waiting for the data path to finish reading its fill buffer slot
+=========== ============================================================================================
+
+A line entry holds up to ``TARGETS`` (4) requests in arrival order. Target 0 is the request that allocated it. An entry
+whose target 0 is a full-line write does not read memory. From the FILL's issue on, the entry accepts no targets.
+
+Targets are served from the fill buffer before the FILL, one at a time, each when it is due and its response space and a
+command slot are reserved: a read target returns the fill buffer line, a write target merges its bytes into it. A fill
+answered with an error serves every target with SLVERR and frees the entry without a FILL. After the last target the entry
+requests a FILL carrying its dirty bit (a write merged or a dirty line moved in by PROBE_OLD). The FILL reserves no
+response space.
+
+WAIT chains
+~~~~~~~~~~~
+
+A WAIT entry waits on one predecessor entry. If the predecessor is a line entry it wakes when that entry's FILL decides or
+the entry is freed. If the predecessor is a WAIT entry it wakes when that entry leaves the WAIT state. A new WAIT for a line
+takes the line's youngest WAIT entry as predecessor, or the line entry when none exists, and becomes the line's WAIT tail.
+A WAIT entry that replays and must wait again keeps its place in the chain and only changes its predecessor. WAIT entries
+of one line therefore replay in decision order, every request to the line decides in that order, and a target list stays
+in age order.
+
+Writeback hazards
+~~~~~~~~~~~~~~~~~
+
+An entry neither issues its memory read nor requests its FILL while a writeback of its line is waiting for its B
+response. The MSHR file compares a new entry's line with the writeback lines that are known, and compares every writeback
+line when it becomes known (``wb_set``) with its live entries, including one allocated at the same edge. A hazard clears
+with ``wb_clr`` of that writeback entry.
+
+Downstream reads
+~~~~~~~~~~~~~~~~
+
+One AR per memory miss: ``ARID`` is the entry index, ``ARADDR`` the line address, ``ARLEN`` 1, ``ARSIZE`` 5,
+``ARBURST`` INCR.
+
+Data path
+---------
+
+Commands
+~~~~~~~~
+
+The command queue (``DQ_DEPTH`` entries) takes at most one pipeline command from ``dec5`` and one MSHR command a cycle,
+the pipeline command first. Commands execute strictly in queue order. The data array is one 512-bit line an access, so a
+read-merge-write takes two array cycles and holds every later command until its write has landed.
+
+================ ===================================================================================
+Decision         Command
+================ ===================================================================================
+HIT read         array read, R push
+HIT write        array read, merge write buffer line, array write, B push, write buffer slot freed
+HIT_HOLD read    array read into the entry's fill buffer slot
+HIT_HOLD write   as HIT write without the B push
+ERR              R or B push with SLVERR (``len + 1`` read beats)
+FILL             if the victim is dirty, array read into a writeback entry at the restored address;
+                 fill buffer slot written to the array; entry released
+FILL_BYPASS      if dirty, fill buffer slot into a writeback entry at the line address; entry released
+PROBE_HIT        array read into the entry's fill buffer slot
+WALK             if a dirty way was chosen, array read into a writeback entry at the restored address
+================ ===================================================================================
+
+============== ===================================================================================
+MSHR command   Command
+============== ===================================================================================
+SERVE_READ     fill buffer read, R push (SLVERR when the entry's fill failed)
+SERVE_WRITE    fill buffer read, merge write buffer line, fill buffer write, B push, slot freed
+PUSH_B         B push of a held write
+PUSH_ERR       R or B push with SLVERR of a held error
+============== ===================================================================================
+
+A fill buffer slot is reused only after the data path reports ``fb_release`` for the command that last reads it.
+
+Address restoration
+~~~~~~~~~~~~~~~~~~~
+
+A victim's line address is ``{tag, set ^ salt_right[bank][e] ^ H(tag, salt_left[bank][e])}`` with ``e`` the victim's own
+epoch bit. No index is stored. The restoration hasher is on the victim path of the data path, and the restored line is
+announced to the MSHR file as ``wb_set`` when the writeback entry is written.
+
+Writeback buffer
+~~~~~~~~~~~~~~~~
+
+Every downstream write leaves through the ``WB_ENTRIES`` (8) writeback entries. ``AWID`` is the entry index, the burst is
+two beats, INCR, every strobe set. A writeback waits for the B response of an older writeback of the same line before its
+AW is sent. An error response loses the line, and its address is captured for the registers.
+
+Downstream reads return into the fill buffer by ``RID``. Beats of different IDs may interleave.
+
+Domain allocator
+----------------
+
+A FILL from domain ``d`` chooses among the ways in ``way_mask[d]``. Below its occupancy cap the line goes to the bank
+drawn from the choice LFSR: the lowest invalid eligible way, otherwise tree-PLRU restricted to the eligible ways. At its cap
+``d`` evicts one of its own lines: the drawn bank if its set holds an own eligible line, otherwise the next bank in rotation
+that does, with PLRU restricted to those lines. With an empty mask, or at the cap with no own line among the candidates,
+the FILL does not allocate. Occupancy counters count valid lines by owner and change on every install, eviction and
+invalidation.
+
+Re-key
+------
+
+A re-key starts on an APB command. The salt manager draws R new salt pairs and a new LFSR seed, computes their key
+streams while traffic runs, then raises ``hold`` until the tag pipeline is idle, moves the old salts to the previous slot,
+flips the epoch bit and loads the choice LFSR. Salts are stored by epoch value, so a victim's restoration always uses the
+salts of its own epoch bit. The walker then issues one WALK op at a time for each set of each bank. A WALK invalidates the
+clean old-epoch ways of its set and writes back at most one dirty old-epoch way. It repeats the set until the set holds no
+old-epoch line. When the last set is clean, the walker waits for an idle pipeline and for every pending restoration, clears
+the previous salts and ends the walk.
+
+During the walk a NEW or REPLAY miss allocates a PROBE entry, and the entry requests one PROBE_OLD pass at the previous
+epoch's candidates. A hit moves the old line (data, dirty bit and owner) into the entry and invalidates it, and the entry
+proceeds as if memory had answered. A miss turns the entry into a MISS. Entries still in PROBE when the walk ends become
+MISS entries without probing.
+
+Reset and initialization
+------------------------
+
+One clock and one synchronous active-low reset. Reset clears every control register, loses every line and all dirty data
+and ends every outstanding transaction. After reset the tag pipeline clears every state row (``SETS`` cycles, all banks
+in parallel) and the salt manager seeds the salts and the LFSR. AWREADY, WREADY and ARREADY stay low until both are done.
+
+RAMs
+----
+
+========================= ======== ============ ==========================================
+Array                     Wrapper  Rows x bits  ASAP7 mapping
+========================= ======== ============ ==========================================
+tag bank (R)              1RW      SETS x 592   fakeram
+state bank (R)            1R1W     SETS x 47    fakeregfile
+data array                1RW      32768 x 512  fakeram7_256x256 tiles
+fill buffer (2 halves)    1R1W     MSHRS x 256  fakeregfile
+write data buffer         1R1W     WDB x 288    fakeregfile
+========================= ======== ============ ==========================================
+
+Row widths are for the default build.
+
+Testbench access
+----------------
+
+The testbench reads the arrays only through the behavioral RAM models, whose array is named ``mem``. Tag bank ``i`` is
+``u_tag.g_bank[i].u_tag_ram``, state bank ``i`` is ``u_tag.g_bank[i].u_state_ram``. A tag row is ``tag_entry_t`` packed
+way 0 lowest, a state row is ``state_row_t``.
