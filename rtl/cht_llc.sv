@@ -13,9 +13,12 @@ module cht_llc
   input  logic [2:0]               i_s_awsize,
   input  logic [1:0]               i_s_awburst,
   input  logic                     i_s_awlock,
+  // cache attributes, protection and qos carry no meaning for a memory-side cache
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic [3:0]               i_s_awcache,
   input  logic [2:0]               i_s_awprot,
   input  logic [3:0]               i_s_awqos,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [USER_BITS-1:0]     i_s_awuser,
 
   // upstream write data
@@ -40,9 +43,12 @@ module cht_llc
   input  logic [2:0]               i_s_arsize,
   input  logic [1:0]               i_s_arburst,
   input  logic                     i_s_arlock,
+  // cache attributes, protection and qos carry no meaning for a memory-side cache
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic [3:0]               i_s_arcache,
   input  logic [2:0]               i_s_arprot,
   input  logic [3:0]               i_s_arqos,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [USER_BITS-1:0]     i_s_aruser,
 
   // upstream read data

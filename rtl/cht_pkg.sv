@@ -260,8 +260,13 @@ package cht_pkg;
     index_t     salt_right;
   } salt_t;
 
+  // ids are ordered by their low bits only
   function automatic bucket_t bucket_of(input axi_id_t id);
-    return id[BUCKET_BITS-1:0];
+    /* verilator lint_off UNUSEDSIGNAL */
+    axi_id_t full_id;
+    /* verilator lint_on UNUSEDSIGNAL */
+    full_id = id;
+    return full_id[BUCKET_BITS-1:0];
   endfunction
 
   function automatic slot_t slot_of(input bank_t bank, input index_t set, input way_t way);
