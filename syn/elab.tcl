@@ -6,11 +6,12 @@ foreach d [split [string trim $::env(DEFS)]] {
 read_slang {*}$defs -I rtl -f rtl/cht_llc.f --top cht_llc
 hierarchy -check -top cht_llc
 yosys proc
-flatten
-opt_clean
 
 # no latch may be inferred anywhere
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
+
+flatten
+opt_clean
 
 # undriven nets, multiple drivers and combinational loops are errors
 check -assert
