@@ -1,0 +1,130 @@
+module tb_up_admit;
+  import cht_pkg::*;
+
+  localparam int unsigned PARTS = DOMAINS + 1;
+  localparam int unsigned PART_BITS = $clog2(PARTS);
+  localparam int unsigned ISSUES = 600;
+  localparam int unsigned BLOCKED = 2;
+  localparam int unsigned LIMITED = DOMAINS - 1;
+  localparam int unsigned LIMITED_QUOTA = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic   [  DOMAINS-1:0][ QUOTA_BITS-1:0] quota;
+  logic   [  DOMAINS-1:0][WEIGHT_BITS-1:0] weight;
+  logic   [  DOMAINS-1:0][ QUOTA_BITS-1:0] in_use;
+  logic                                    valid;
+  logic   [PART_BITS-1:0]                  part;
+  logic                                    is_write;
+  logic                                    issue = 0;
+  dec_t                                    dec5 = '0;
+  logic                                    release_valid = 0;
+  owner_t                                  release_domain = '0;
+
+  cht_up_admit u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_rd_head       ('1),
+      .i_wr_head       ('1),
+      .i_r_free        (($clog2(RQ_LINES + 1))'(1)),
+      .i_b_free        (($clog2(BQ_DEPTH + 1))'(1)),
+      .i_quota         (quota),
+      .i_weight        (weight),
+      .o_in_use        (in_use),
+      .o_valid         (valid),
+      .o_part          (part),
+      .o_is_write      (is_write),
+      .i_issue         (issue),
+      .i_dec5          (dec5),
+      .i_release_valid (release_valid),
+      .i_release_domain(release_domain)
+  );
+
+  int expected[$];
+  int errors = 0;
+  int last_dir[PARTS];
+
+  function automatic int weight_of(int p);
+    if (p == DOMAINS) return 1;
+    return (weight[p] == 0) ? 1 : int'(weight[p]);
+  endfunction
+
+  // grant order from the rules: each participant in index order for its weight, a blocked domain never, the limited
+  // domain only until its quota is used in the first round
+  initial begin
+    for (int d = 0; d < DOMAINS; d++) begin
+      quota[d]  = QUOTA_BITS'(MSHRS / DOMAINS);
+      weight[d] = WEIGHT_BITS'((d * 3) % 5);
+    end
+    quota[BLOCKED]  = '0;
+    quota[LIMITED]  = QUOTA_BITS'(LIMITED_QUOTA);
+    weight[LIMITED] = WEIGHT_BITS'(3);
+    for (int round = 0; expected.size() < ISSUES; round++) begin
+      for (int p = 0; p < PARTS; p++) begin
+        int n;
+        n = weight_of(p);
+        if (p == BLOCKED) n = 0;
+        if (p == LIMITED) n = (round == 0) ? LIMITED_QUOTA : 0;
+        repeat (n) expected.push_back(p);
+      end
+    end
+    for (int p = 0; p < PARTS; p++) last_dir[p] = -1;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+  end
+
+  // the tag arbiter takes every request; tokens come back the next cycle except the limited domain's
+  int returning = -1;
+
+  always @(negedge clk) begin
+    issue <= rst_n && valid;
+    dec5 <= '0;
+    release_valid <= 1'b0;
+    if (returning == DOMAINS) begin
+      dec5.valid <= 1'b1;
+      dec5.op <= OP_NEW;
+      dec5.kind <= DEC_ERR;
+      dec5.req.is_error <= 1'b1;
+    end else if (returning >= 0 && returning != LIMITED) begin
+      release_valid  <= 1'b1;
+      release_domain <= owner_t'(returning);
+    end
+    returning = -1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!valid && expected.size() != 0) begin
+        errors++;
+        $display("ERROR: no request offered with ready heads");
+      end
+      if (issue) begin
+        int want;
+        want = expected.pop_front();
+        if (int'(part) != want) begin
+          errors++;
+          if (errors < 10)
+            $display("ERROR: grant %0d, expected %0d (%0d left)", part, want, expected.size());
+        end
+        if (last_dir[part] == int'(is_write)) begin
+          errors++;
+          $display("ERROR: participant %0d repeated direction", part);
+        end
+        last_dir[part] = int'(is_write);
+        returning = int'(part);
+        if (expected.size() == 0) begin
+          if (int'(in_use[LIMITED]) != LIMITED_QUOTA) begin
+            errors++;
+            $display("ERROR: limited domain holds %0d", in_use[LIMITED]);
+          end
+          if (errors == 0) $display("PASS %0d grants", ISSUES);
+          else $display("FAIL %0d errors", errors);
+          $finish;
+        end
+      end
+    end
+  end
+
+endmodule

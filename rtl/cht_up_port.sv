@@ -1,0 +1,385 @@
+module cht_up_port
+  import cht_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // upstream write address
+    input  logic                 i_s_awvalid,
+    output logic                 o_s_awready,
+    input  logic [  ID_BITS-1:0] i_s_awid,
+    input  logic [  PA_BITS-1:0] i_s_awaddr,
+    input  logic [          7:0] i_s_awlen,
+    input  logic [          2:0] i_s_awsize,
+    input  logic [          1:0] i_s_awburst,
+    // exclusive access is served as a normal access
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                 i_s_awlock,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [USER_BITS-1:0] i_s_awuser,
+
+    // upstream write data
+    input  logic                 i_s_wvalid,
+    output logic                 o_s_wready,
+    input  logic [DATA_BITS-1:0] i_s_wdata,
+    input  logic [STRB_BITS-1:0] i_s_wstrb,
+    input  logic                 i_s_wlast,
+
+    // upstream write response
+    output logic               o_s_bvalid,
+    input  logic               i_s_bready,
+    output logic [ID_BITS-1:0] o_s_bid,
+    output logic [        1:0] o_s_bresp,
+
+    // upstream read address
+    input  logic                 i_s_arvalid,
+    output logic                 o_s_arready,
+    input  logic [  ID_BITS-1:0] i_s_arid,
+    input  logic [  PA_BITS-1:0] i_s_araddr,
+    input  logic [          7:0] i_s_arlen,
+    input  logic [          2:0] i_s_arsize,
+    input  logic [          1:0] i_s_arburst,
+    // exclusive access is served as a normal access
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                 i_s_arlock,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [USER_BITS-1:0] i_s_aruser,
+
+    // upstream read data
+    output logic                 o_s_rvalid,
+    input  logic                 i_s_rready,
+    output logic [  ID_BITS-1:0] o_s_rid,
+    output logic [DATA_BITS-1:0] o_s_rdata,
+    output logic [          1:0] o_s_rresp,
+    output logic                 o_s_rlast,
+
+    // configuration
+    input  logic                                i_init_done,
+    input  logic [DOMAINS-1:0][ QUOTA_BITS-1:0] i_quota,
+    input  logic [DOMAINS-1:0][WEIGHT_BITS-1:0] i_weight,
+    output logic [DOMAINS-1:0][ QUOTA_BITS-1:0] o_in_use,
+
+    // admission
+    output logic o_new_valid,
+    output req_t o_new_req,
+    input  logic i_new_issue,
+
+    // token and space returns
+    input dec_t   i_dec5,
+    input logic   i_release_valid,
+    input owner_t i_release_domain,
+
+    // response space
+    output logic [$clog2(RQ_LINES+1)-1:0] o_r_free,
+    output logic [$clog2(BQ_DEPTH+1)-1:0] o_b_free,
+    input  logic                          i_tag_rsv_r,
+    input  logic                          i_tag_rsv_b,
+    input  logic                          i_mshr_rsv_r,
+    input  logic                          i_mshr_rsv_b,
+    input  logic                          i_rsp_valid,
+    input  rsp_t                          i_rsp,
+
+    // write data buffer
+    input  logic       i_wdb_rd_valid,
+    input  wdb_idx_t   i_wdb_rd_slot,
+    output line_data_t o_wdb_rd_data,
+    output line_strb_t o_wdb_rd_strb,
+    input  logic       i_wdb_free_valid,
+    input  wdb_idx_t   i_wdb_free_slot
+);
+
+  // one participant per domain, then the error queues
+  localparam int unsigned PARTS = DOMAINS + 1;
+  localparam int unsigned PART_BITS = $clog2(PARTS);
+  localparam logic [PART_BITS-1:0] ERR_PART = PART_BITS'(DOMAINS);
+  localparam int unsigned ERR_DEPTH = 2;
+  localparam int unsigned ERR_COUNT_BITS = $clog2(ERR_DEPTH + 1);
+  localparam int unsigned REQ_BITS = $bits(req_t);
+
+  logic                          port_open;
+
+  logic                          ar_error;
+  logic                          ar_first_half;
+  owner_t                        ar_domain;
+  logic     [     PART_BITS-1:0] ar_part;
+  logic                          ar_order_ok;
+  logic                          ar_accept;
+  req_t                          ar_req;
+
+  logic                          aw_error;
+  logic                          aw_first_half;
+  owner_t                        aw_domain;
+  logic     [     PART_BITS-1:0] aw_part;
+  logic                          aw_order_ok;
+  logic                          aw_accept;
+  req_t                          aw_req;
+
+  logic                          slot_avail;
+  wdb_idx_t                      alloc_slot;
+  logic                          w_order_full;
+  logic     [     WDB_SLOTS-1:0] slot_done;
+  logic     [     WDB_SLOTS-1:0] slot_full;
+  logic                          error_w_done;
+  logic     [ERR_COUNT_BITS-1:0] error_w_ready_r;
+
+  logic     [         PARTS-1:0] rd_full;
+  logic     [         PARTS-1:0] rd_empty;
+  logic     [         PARTS-1:0] rd_pop;
+  req_t     [         PARTS-1:0] rd_head;
+  logic     [         PARTS-1:0] wr_full;
+  logic     [         PARTS-1:0] wr_empty;
+  logic     [         PARTS-1:0] wr_pop;
+  req_t     [         PARTS-1:0] wr_head;
+
+  logic     [         PARTS-1:0] rd_ready;
+  logic     [         PARTS-1:0] wr_ready;
+  logic     [     PART_BITS-1:0] win_part;
+  logic                          win_write;
+  req_t                          win_rd_req;
+  req_t                          win_wr_req;
+
+  assign port_open = i_rst_n && i_init_done;
+
+  // read address
+  cht_up_check u_ar_check (
+      .i_offset    (i_s_araddr[OFFSET_BITS-1:0]),
+      .i_len       (i_s_arlen),
+      .i_size      (i_s_arsize),
+      .i_burst     (i_s_arburst),
+      .i_user      (i_s_aruser),
+      .o_error     (ar_error),
+      .o_first_half(ar_first_half),
+      .o_domain    (ar_domain)
+  );
+
+  assign ar_part = ar_error ? ERR_PART : PART_BITS'(ar_domain);
+
+  always_comb begin
+    ar_req            = '0;
+    ar_req.is_error   = ar_error;
+    ar_req.line       = i_s_araddr[PA_BITS-1:OFFSET_BITS];
+    ar_req.first_half = ar_first_half;
+    ar_req.len        = i_s_arlen;
+    ar_req.id         = i_s_arid;
+    ar_req.domain     = ar_domain;
+  end
+
+  cht_up_guard u_ar_guard (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_bucket    (bucket_of(i_s_arid)),
+      .i_queue     (ar_part),
+      .o_ok        (ar_order_ok),
+      .i_push      (ar_accept),
+      .i_pop       (|rd_pop),
+      .i_pop_bucket(bucket_of(o_new_req.id))
+  );
+
+  assign o_s_arready = port_open && ar_order_ok && !rd_full[ar_part];
+  assign ar_accept   = i_s_arvalid && o_s_arready;
+
+  // write address
+  cht_up_check u_aw_check (
+      .i_offset    (i_s_awaddr[OFFSET_BITS-1:0]),
+      .i_len       (i_s_awlen),
+      .i_size      (i_s_awsize),
+      .i_burst     (i_s_awburst),
+      .i_user      (i_s_awuser),
+      .o_error     (aw_error),
+      .o_first_half(aw_first_half),
+      .o_domain    (aw_domain)
+  );
+
+  assign aw_part = aw_error ? ERR_PART : PART_BITS'(aw_domain);
+
+  always_comb begin
+    aw_req            = '0;
+    aw_req.is_write   = 1'b1;
+    aw_req.is_error   = aw_error;
+    aw_req.line       = i_s_awaddr[PA_BITS-1:OFFSET_BITS];
+    aw_req.first_half = aw_first_half;
+    aw_req.len        = i_s_awlen;
+    aw_req.id         = i_s_awid;
+    aw_req.domain     = aw_domain;
+    aw_req.wdb_slot   = aw_error ? '0 : alloc_slot;
+  end
+
+  cht_up_guard u_aw_guard (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_bucket    (bucket_of(i_s_awid)),
+      .i_queue     (aw_part),
+      .o_ok        (aw_order_ok),
+      .i_push      (aw_accept),
+      .i_pop       (|wr_pop),
+      .i_pop_bucket(bucket_of(o_new_req.id))
+  );
+
+  assign o_s_awready = port_open && aw_order_ok && !wr_full[aw_part] && !w_order_full
+                    && (aw_error || slot_avail);
+  assign aw_accept = i_s_awvalid && o_s_awready;
+
+  // write data
+  cht_up_wdb u_wdb (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_open         (port_open),
+      .o_slot_avail   (slot_avail),
+      .o_alloc_slot   (alloc_slot),
+      .o_order_full   (w_order_full),
+      .i_aw_push      (aw_accept),
+      .i_aw_error     (aw_error),
+      .i_aw_first_half(aw_first_half),
+      .i_aw_len       (i_s_awlen),
+      .i_s_wvalid     (i_s_wvalid),
+      .o_s_wready     (o_s_wready),
+      .i_s_wdata      (i_s_wdata),
+      .i_s_wstrb      (i_s_wstrb),
+      .i_s_wlast      (i_s_wlast),
+      .o_slot_done    (slot_done),
+      .o_slot_full    (slot_full),
+      .o_error_done   (error_w_done),
+      .i_rd_valid     (i_wdb_rd_valid),
+      .i_rd_slot      (i_wdb_rd_slot),
+      .o_rd_data      (o_wdb_rd_data),
+      .o_rd_strb      (o_wdb_rd_strb),
+      .i_free_valid   (i_wdb_free_valid),
+      .i_free_slot    (i_wdb_free_slot)
+  );
+
+  // erroneous writes whose data has been dropped, oldest first
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_w_ready_r <= '0;
+    end else begin
+      error_w_ready_r <= error_w_ready_r + ERR_COUNT_BITS'(error_w_done) - ERR_COUNT_BITS'(wr_pop[ERR_PART]);
+    end
+  end
+
+  // ingress queues
+  for (genvar p = 0; p < PARTS; p++) begin : g_queue
+    localparam int unsigned DEPTH = (p == DOMAINS) ? ERR_DEPTH : INGRESS_DEPTH;
+
+    // fill levels are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$clog2(DEPTH+1)-1:0] rd_count;
+    logic [$clog2(DEPTH+1)-1:0] wr_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    cht_fifo #(
+        .DEPTH(DEPTH),
+        .WIDTH(REQ_BITS)
+    ) u_rd_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (ar_accept && (ar_part == PART_BITS'(p))),
+        .i_data (ar_req),
+        .o_full (rd_full[p]),
+        .i_pop  (rd_pop[p]),
+        .o_data (rd_head[p]),
+        .o_empty(rd_empty[p]),
+        .o_count(rd_count)
+    );
+
+    cht_fifo #(
+        .DEPTH(DEPTH),
+        .WIDTH(REQ_BITS)
+    ) u_wr_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (aw_accept && (aw_part == PART_BITS'(p))),
+        .i_data (aw_req),
+        .o_full (wr_full[p]),
+        .i_pop  (wr_pop[p]),
+        .o_data (wr_head[p]),
+        .o_empty(wr_empty[p]),
+        .o_count(wr_count)
+    );
+
+    // a write head waits for its last data beat
+    assign rd_ready[p] = !rd_empty[p];
+    if (p == DOMAINS) begin : g_error
+      assign wr_ready[p] = !wr_empty[p] && (error_w_ready_r != '0);
+    end else begin : g_domain
+      assign wr_ready[p] = !wr_empty[p] && slot_done[wr_head[p].wdb_slot];
+    end
+
+    assign rd_pop[p] = i_new_issue && !win_write && (win_part == PART_BITS'(p));
+    assign wr_pop[p] = i_new_issue && win_write && (win_part == PART_BITS'(p));
+  end
+
+  // admission
+  cht_up_admit u_admit (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rd_head       (rd_ready),
+      .i_wr_head       (wr_ready),
+      .i_r_free        (o_r_free),
+      .i_b_free        (o_b_free),
+      .i_quota         (i_quota),
+      .i_weight        (i_weight),
+      .o_in_use        (o_in_use),
+      .o_valid         (o_new_valid),
+      .o_part          (win_part),
+      .o_is_write      (win_write),
+      .i_issue         (i_new_issue),
+      .i_dec5          (i_dec5),
+      .i_release_valid (i_release_valid),
+      .i_release_domain(i_release_domain)
+  );
+
+  // winner request, full_line known once the data is complete
+  assign win_rd_req = rd_head[win_part];
+
+  always_comb begin
+    win_wr_req           = wr_head[win_part];
+    win_wr_req.full_line = !win_wr_req.is_error && slot_full[win_wr_req.wdb_slot];
+  end
+
+  assign o_new_req = win_write ? win_wr_req : win_rd_req;
+
+  // response queues
+  cht_up_rsp u_rsp (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rsp_valid (i_rsp_valid),
+      .i_rsp       (i_rsp),
+      .o_r_free    (o_r_free),
+      .o_b_free    (o_b_free),
+      .i_tag_rsv_r (i_tag_rsv_r),
+      .i_tag_rsv_b (i_tag_rsv_b),
+      .i_mshr_rsv_r(i_mshr_rsv_r),
+      .i_mshr_rsv_b(i_mshr_rsv_b),
+      .i_dec5      (i_dec5),
+      .o_s_bvalid  (o_s_bvalid),
+      .i_s_bready  (i_s_bready),
+      .o_s_bid     (o_s_bid),
+      .o_s_bresp   (o_s_bresp),
+      .o_s_rvalid  (o_s_rvalid),
+      .i_s_rready  (i_s_rready),
+      .o_s_rid     (o_s_rid),
+      .o_s_rdata   (o_s_rdata),
+      .o_s_rresp   (o_s_rresp),
+      .o_s_rlast   (o_s_rlast)
+  );
+
+`ifndef SYNTHESIS
+  a_closed_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_s_awready && !o_s_wready && !o_s_arready);
+  a_closed_in_init :
+  assert property (@(posedge i_clk) !i_init_done |-> !o_s_awready && !o_s_wready && !o_s_arready);
+  a_new_stable_in_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_issue |-> o_new_valid);
+  a_new_write_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_new_valid && win_write && !o_new_req.is_error |-> slot_done[o_new_req.wdb_slot]);
+  a_error_w_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(error_w_ready_r) <= ERR_DEPTH);
+  a_error_w_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_pop[ERR_PART] |-> (error_w_ready_r != '0));
+  a_one_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({rd_pop, wr_pop}));
+`endif
+
+endmodule
