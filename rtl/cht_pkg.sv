@@ -17,6 +17,9 @@
 
 package cht_pkg;
 
+  // every build uses a different subset of these constants
+  /* verilator lint_off UNUSEDPARAM */
+
   // build configuration
   localparam int unsigned CAPACITY_KIB = `CHT_CAPACITY_KIB;
   localparam int unsigned R = `CHT_R;
@@ -85,6 +88,8 @@ package cht_pkg;
 
   // walker
   localparam int unsigned WALK_STARVE_SLOTS = 16;
+
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [LINE_ADDR_BITS-1:0] line_addr_t;
   typedef logic [TAG_BITS-1:0] tag_t;

@@ -1,0 +1,523 @@
+module cht_mshr
+  import cht_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_walking,
+
+    // compare stage
+    input  logic       i_t4_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the line, bucket, ticket and entry of the op are looked up
+    input  op_t        i_t4_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output mshr_view_t o_view,
+    input  dec_t       i_dec4,
+
+    // tag pipeline requests
+    output logic     o_fill_valid,
+    output mshr_op_t o_fill_op,
+    input  logic     i_fill_issue,
+    output logic     o_replay_valid,
+    output mshr_op_t o_replay_op,
+    output logic     o_replay_is_probe,
+    input  logic     i_replay_issue,
+
+    // downstream read address
+    output logic               o_m_arvalid,
+    input  logic               i_m_arready,
+    output logic [ID_BITS-1:0] o_m_arid,
+    output logic [PA_BITS-1:0] o_m_araddr,
+    output logic [        7:0] o_m_arlen,
+    output logic [        2:0] o_m_arsize,
+    output logic [        1:0] o_m_arburst,
+
+    // data path events
+    input logic      i_fill_done_valid,
+    input mshr_idx_t i_fill_done_entry,
+    input logic      i_fill_done_err,
+    input logic      i_fb_release_valid,
+    input mshr_idx_t i_fb_release_entry,
+
+    // writeback hazards
+    input logic                        i_wb_set_valid,
+    input wb_idx_t                     i_wb_set_idx,
+    input line_addr_t                  i_wb_set_line,
+    input logic                        i_wb_clr_valid,
+    input wb_idx_t                     i_wb_clr_idx,
+    input logic       [WB_ENTRIES-1:0] i_wb_line_valid,
+    input line_addr_t [WB_ENTRIES-1:0] i_wb_line,
+
+    // target service
+    input  logic  [$clog2(RQ_LINES+1)-1:0] i_r_free,
+    input  logic  [$clog2(BQ_DEPTH+1)-1:0] i_b_free,
+    output logic                           o_rsv_r,
+    output logic                           o_rsv_b,
+    input  logic  [$clog2(DQ_DEPTH+1)-1:0] i_dq_free,
+    output logic                           o_mcmd_valid,
+    output mcmd_t                          o_mcmd,
+
+    // token return
+    output logic   o_release_valid,
+    output owner_t o_release_domain
+);
+
+  localparam logic [7:0] AR_LEN = 8'd1;
+  localparam logic [2:0] AR_SIZE = 3'd5;
+
+  // entry status
+  logic        [     MSHRS-1:0]              free;
+  logic        [     MSHRS-1:0]              live;
+  logic        [     MSHRS-1:0]              line_hit;
+  logic        [     MSHRS-1:0]              accepts;
+  target_idx_t [     MSHRS-1:0]              next_target;
+  logic        [     MSHRS-1:0]              wait_hit;
+  logic        [     MSHRS-1:0]              tail;
+  logic        [     MSHRS-1:0]              hazard;
+  line_addr_t  [     MSHRS-1:0]              line;
+  owner_t      [     MSHRS-1:0]              owner;
+  logic        [     MSHRS-1:0]              dirty;
+  owner_t      [     MSHRS-1:0]              token_domain;
+  logic        [     MSHRS-1:0]              ar_request;
+  logic        [     MSHRS-1:0]              fill_request;
+  logic        [     MSHRS-1:0]              replay_request;
+  logic        [     MSHRS-1:0]              is_probe;
+  req_t        [     MSHRS-1:0]              head_req;
+  ticket_t     [     MSHRS-1:0]              head_ticket;
+  logic        [     MSHRS-1:0]              serve_request;
+  logic        [     MSHRS-1:0]              held;
+  logic        [     MSHRS-1:0]              fill_error;
+  logic        [     MSHRS-1:0]              last;
+  req_t        [     MSHRS-1:0]              next_req;
+  ticket_t     [     MSHRS-1:0]              next_ticket;
+  logic        [     MSHRS-1:0]              release_request;
+
+  // grants and events
+  logic        [     MSHRS-1:0]              ar_grant;
+  logic        [     MSHRS-1:0]              fill_grant;
+  logic        [     MSHRS-1:0]              replay_grant;
+  logic        [     MSHRS-1:0]              serve_grant;
+  logic        [     MSHRS-1:0]              release_grant;
+  logic        [     MSHRS-1:0]              line_end;
+  logic        [     MSHRS-1:0]              wait_end;
+  logic        [     MSHRS-1:0]              claim;
+  logic        [     MSHRS-1:0]              wait_match;
+  logic        [     MSHRS-1:0]              fill_candidate;
+  logic        [     MSHRS-1:0]              serve_candidate;
+  logic        [     MSHRS-1:0]              due;
+
+  logic        [WB_ENTRIES-1:0]              alloc_hazard;
+
+  ticket_t     [           1:0][BUCKETS-1:0] issue_count;
+  ticket_t     [           1:0][BUCKETS-1:0] done_count;
+  logic                                      t4_write;
+  bucket_t                                   t4_bucket;
+  ticket_t                                   t4_ticket;
+
+  logic                                      ar_pick_valid;
+  mshr_idx_t                                 ar_pick;
+  logic                                      ar_load;
+  logic                                      ar_valid_r;
+  mshr_idx_t                                 ar_entry_r;
+  line_addr_t                                ar_line_r;
+  logic                                      fill_pick_valid;
+  mshr_idx_t                                 fill_pick;
+  logic                                      replay_pick_valid;
+  mshr_idx_t                                 replay_pick;
+  logic                                      serve_pick_valid;
+  mshr_idx_t                                 serve_pick;
+  logic                                      release_pick_valid;
+  mshr_idx_t                                 release_pick;
+
+  logic                                      r_space;
+  logic                                      b_space;
+  logic                                      dq_space;
+  req_t                                      serve_req;
+  logic                                      pipe_commit;
+  logic                                      take_ticket;
+
+  // entries
+  for (genvar e = 0; e < MSHRS; e++) begin : g_entry
+    cht_mshr_entry #(
+        .INDEX(e)
+    ) u_entry (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_walking         (i_walking),
+        .i_t4_line         (i_t4_op.req.line),
+        .i_dec4            (i_dec4),
+        .i_alloc_hazard    (alloc_hazard),
+        .i_wb_set_valid    (i_wb_set_valid),
+        .i_wb_set_idx      (i_wb_set_idx),
+        .i_wb_set_line     (i_wb_set_line),
+        .i_wb_clr_valid    (i_wb_clr_valid),
+        .i_wb_clr_idx      (i_wb_clr_idx),
+        .i_fill_done_valid (i_fill_done_valid),
+        .i_fill_done_entry (i_fill_done_entry),
+        .i_fill_done_err   (i_fill_done_err),
+        .i_fb_release_valid(i_fb_release_valid),
+        .i_fb_release_entry(i_fb_release_entry),
+        .i_ar_grant        (ar_grant[e]),
+        .i_fill_grant      (fill_grant[e]),
+        .i_replay_grant    (replay_grant[e]),
+        .i_serve           (serve_grant[e]),
+        .i_release_grant   (release_grant[e]),
+        .i_line_end        (line_end),
+        .i_wait_end        (wait_end),
+        .o_free            (free[e]),
+        .o_live            (live[e]),
+        .o_line_hit        (line_hit[e]),
+        .o_accepts         (accepts[e]),
+        .o_next_target     (next_target[e]),
+        .o_wait_hit        (wait_hit[e]),
+        .o_tail            (tail[e]),
+        .o_hazard          (hazard[e]),
+        .o_line            (line[e]),
+        .o_owner           (owner[e]),
+        .o_dirty           (dirty[e]),
+        .o_token_domain    (token_domain[e]),
+        .o_ar_request      (ar_request[e]),
+        .o_fill_request    (fill_request[e]),
+        .o_replay_request  (replay_request[e]),
+        .o_is_probe        (is_probe[e]),
+        .o_head_req        (head_req[e]),
+        .o_head_ticket     (head_ticket[e]),
+        .o_serve_request   (serve_request[e]),
+        .o_held            (held[e]),
+        .o_fill_error      (fill_error[e]),
+        .o_last            (last[e]),
+        .o_next_req        (next_req[e]),
+        .o_next_ticket     (next_ticket[e]),
+        .o_release_request (release_request[e])
+    );
+  end
+
+  // order tickets
+  assign take_ticket = i_dec4.valid && (i_dec4.op == OP_NEW) && i_dec4.first;
+  assign pipe_commit = i_dec4.valid && ((i_dec4.kind == DEC_HIT) || (i_dec4.kind == DEC_ERR));
+
+  cht_mshr_order u_order (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_take_valid        (take_ticket),
+      .i_take_write        (i_dec4.req.is_write),
+      .i_take_bucket       (bucket_of(i_dec4.req.id)),
+      .i_pipe_commit_valid (pipe_commit),
+      .i_pipe_commit_write (i_dec4.req.is_write),
+      .i_pipe_commit_bucket(bucket_of(i_dec4.req.id)),
+      .i_mshr_commit_valid (o_mcmd_valid),
+      .i_mshr_commit_write (serve_req.is_write),
+      .i_mshr_commit_bucket(bucket_of(serve_req.id)),
+      .o_issue             (issue_count),
+      .o_done              (done_count)
+  );
+
+  // view at the compare stage
+  assign t4_write  = i_t4_op.req.is_write;
+  assign t4_bucket = bucket_of(i_t4_op.req.id);
+  assign t4_ticket = (i_t4_op.op == OP_REPLAY) ? i_t4_op.ticket : issue_count[t4_write][t4_bucket];
+
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      wait_match[e] = wait_hit[e] &&
+          !((i_t4_op.op == OP_REPLAY) && (i_t4_op.entry == mshr_idx_t'(e)));
+    end
+  end
+
+  always_comb begin
+    o_view = '0;
+    o_view.line_hit = |line_hit;
+    o_view.line_accepts = |(line_hit & accepts);
+    o_view.wait_hit = |wait_match;
+    o_view.next_ticket = issue_count[t4_write][t4_bucket];
+    o_view.due = t4_ticket == done_count[t4_write][t4_bucket];
+    for (int e = 0; e < MSHRS; e++) begin
+      if (line_hit[e]) begin
+        o_view.line_entry       = o_view.line_entry | mshr_idx_t'(e);
+        o_view.line_next_target = o_view.line_next_target | next_target[e];
+      end
+      if (wait_match[e] && tail[e]) begin
+        o_view.wait_tail = o_view.wait_tail | mshr_idx_t'(e);
+      end
+    end
+    for (int e = MSHRS - 1; e >= 0; e--) begin
+      if (free[e]) begin
+        o_view.free_entry = mshr_idx_t'(e);
+      end
+    end
+  end
+
+  // an entry the compare stage may merge into neither fills nor closes this cycle
+  assign claim = line_hit & {MSHRS{i_t4_valid && ((i_t4_op.op == OP_NEW) ||
+                                                 (i_t4_op.op == OP_REPLAY))}};
+
+  // hazards of an entry allocated at this edge
+  always_comb begin
+    for (int k = 0; k < WB_ENTRIES; k++) begin
+      alloc_hazard[k] = (i_wb_line_valid[k] && (i_wb_line[k] == i_t4_op.req.line)) ||
+          (i_wb_set_valid && (i_wb_set_idx == wb_idx_t'(k)) &&
+           (i_wb_set_line == i_t4_op.req.line));
+    end
+  end
+
+  // wake events
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      line_end[e] = (i_dec4.valid && (i_dec4.src_entry == mshr_idx_t'(e)) &&
+                     ((i_dec4.kind == DEC_FILL) || (i_dec4.kind == DEC_FILL_BYPASS))) ||
+          (serve_grant[e] && !held[e] && fill_error[e] && last[e]);
+      wait_end[e] = i_dec4.valid && (i_dec4.op == OP_REPLAY) &&
+          (i_dec4.src_entry == mshr_idx_t'(e)) && (i_dec4.kind != DEC_WAIT) &&
+          (i_dec4.kind != DEC_NONE);
+    end
+  end
+
+  // downstream reads
+  cht_mshr_pick #(
+      .COUNT(MSHRS)
+  ) u_ar_pick (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(ar_request),
+      .i_advance(ar_load),
+      .o_valid  (ar_pick_valid),
+      .o_index  (ar_pick)
+  );
+
+  assign ar_load = ar_pick_valid && (!ar_valid_r || i_m_arready);
+
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      ar_grant[e] = ar_load && (ar_pick == mshr_idx_t'(e));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_r <= 1'b1;
+    end else if (i_m_arready) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      ar_entry_r <= ar_pick;
+      ar_line_r  <= line[ar_pick];
+    end
+  end
+
+  assign o_m_arvalid = ar_valid_r;
+  assign o_m_arid    = ID_BITS'(ar_entry_r);
+  assign o_m_araddr  = {ar_line_r, {OFFSET_BITS{1'b0}}};
+  assign o_m_arlen   = AR_LEN;
+  assign o_m_arsize  = AR_SIZE;
+  assign o_m_arburst = BURST_INCR;
+
+  // fill requests
+  assign fill_candidate = fill_request & ~claim;
+
+  cht_mshr_pick #(
+      .COUNT(MSHRS)
+  ) u_fill_pick (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(fill_candidate),
+      .i_advance(i_fill_issue),
+      .o_valid  (fill_pick_valid),
+      .o_index  (fill_pick)
+  );
+
+  always_comb begin
+    o_fill_valid         = fill_pick_valid;
+    o_fill_op            = '0;
+    o_fill_op.entry      = fill_pick;
+    o_fill_op.req.line   = line[fill_pick];
+    o_fill_op.req.domain = owner[fill_pick];
+    o_fill_op.fill_dirty = dirty[fill_pick];
+    for (int e = 0; e < MSHRS; e++) begin
+      fill_grant[e] = i_fill_issue && (fill_pick == mshr_idx_t'(e));
+    end
+  end
+
+  // replay and probe requests
+  cht_mshr_pick #(
+      .COUNT(MSHRS)
+  ) u_replay_pick (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(replay_request),
+      .i_advance(i_replay_issue),
+      .o_valid  (replay_pick_valid),
+      .o_index  (replay_pick)
+  );
+
+  always_comb begin
+    o_replay_valid    = replay_pick_valid;
+    o_replay_is_probe = is_probe[replay_pick];
+    o_replay_op       = '0;
+    o_replay_op.entry = replay_pick;
+    if (is_probe[replay_pick]) begin
+      o_replay_op.req.line   = line[replay_pick];
+      o_replay_op.req.domain = owner[replay_pick];
+    end else begin
+      o_replay_op.req    = head_req[replay_pick];
+      o_replay_op.ticket = head_ticket[replay_pick];
+    end
+    for (int e = 0; e < MSHRS; e++) begin
+      replay_grant[e] = i_replay_issue && (replay_pick == mshr_idx_t'(e));
+    end
+  end
+
+  // target service, one due target a cycle
+  assign r_space  = i_r_free >= 2;
+  assign b_space  = i_b_free >= 2;
+  assign dq_space = i_dq_free >= 2;
+
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      due[e] = next_ticket[e] == done_count[next_req[e].is_write][bucket_of(next_req[e].id)];
+      serve_candidate[e] = serve_request[e] && due[e] && dq_space &&
+          (next_req[e].is_write ? b_space : r_space) &&
+          !(claim[e] && fill_error[e] && last[e]);
+    end
+  end
+
+  cht_mshr_pick #(
+      .COUNT(MSHRS)
+  ) u_serve_pick (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(serve_candidate),
+      .i_advance(serve_pick_valid),
+      .o_valid  (serve_pick_valid),
+      .o_index  (serve_pick)
+  );
+
+  assign serve_req = next_req[serve_pick];
+
+  always_comb begin
+    o_mcmd_valid = serve_pick_valid;
+    o_mcmd       = '0;
+    o_mcmd.entry = serve_pick;
+    o_mcmd.req   = serve_req;
+    if (held[serve_pick]) begin
+      if (serve_req.is_error) begin
+        o_mcmd.kind  = MCMD_PUSH_ERR;
+        o_mcmd.error = 1'b1;
+      end else if (serve_req.is_write) begin
+        o_mcmd.kind = MCMD_PUSH_B;
+      end else begin
+        o_mcmd.kind = MCMD_SERVE_READ;
+        o_mcmd.last = 1'b1;
+      end
+    end else begin
+      o_mcmd.kind  = serve_req.is_write ? MCMD_SERVE_WRITE : MCMD_SERVE_READ;
+      o_mcmd.error = fill_error[serve_pick];
+      o_mcmd.last  = fill_error[serve_pick] && last[serve_pick];
+    end
+    for (int e = 0; e < MSHRS; e++) begin
+      serve_grant[e] = serve_pick_valid && (serve_pick == mshr_idx_t'(e));
+    end
+  end
+
+  assign o_rsv_r = serve_pick_valid && !serve_req.is_write;
+  assign o_rsv_b = serve_pick_valid && serve_req.is_write;
+
+  // token release, one a cycle
+  cht_mshr_pick #(
+      .COUNT(MSHRS)
+  ) u_release_pick (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(release_request),
+      .i_advance(release_pick_valid),
+      .o_valid  (release_pick_valid),
+      .o_index  (release_pick)
+  );
+
+  assign o_release_valid  = release_pick_valid;
+  assign o_release_domain = token_domain[release_pick];
+
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      release_grant[e] = release_pick_valid && (release_pick == mshr_idx_t'(e));
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic duplicate_line;
+
+  always_comb begin
+    duplicate_line = 1'b0;
+    for (int a = 0; a < MSHRS; a++) begin
+      for (int b = a + 1; b < MSHRS; b++) begin
+        if (live[a] && live[b] && (line[a] == line[b])) begin
+          duplicate_line = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_unique_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !duplicate_line);
+  a_line_hit_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_hit));
+  a_wait_tail_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_t4_valid && (i_t4_op.op == OP_NEW) && o_view.wait_hit |-> $onehot(
+      wait_match & tail
+  ));
+  a_mcmd_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mcmd_valid |-> next_ticket[serve_pick] ==
+      done_count[serve_req.is_write][bucket_of(
+      serve_req.id
+  )]);
+  a_mcmd_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mcmd_valid |-> dq_space && (serve_req.is_write ? b_space : r_space));
+  a_release_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(release_grant));
+  a_ar_no_hazard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_load |-> !hazard[ar_pick]);
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(
+      o_m_arid
+  ) && $stable(
+      o_m_araddr
+  ));
+  a_fill_issue_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_issue |-> o_fill_valid);
+  a_replay_issue_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay_issue |-> o_replay_valid);
+  a_fill_no_hazard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_issue |-> !hazard[fill_pick]);
+  a_take_ticket :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_ticket |-> i_dec4.ticket ==
+      issue_count[i_dec4.req.is_write][bucket_of(
+      i_dec4.req.id
+  )]);
+  a_alloc_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec4.valid && (i_dec4.kind == DEC_MISS_ALLOC) |->
+      i_t4_valid && (i_dec4.req.line == i_t4_op.req.line) && !o_view.line_hit);
+  a_convert_in_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec4.valid && (i_dec4.op == OP_REPLAY) &&
+    ((i_dec4.kind == DEC_MISS_ALLOC) || (i_dec4.kind == DEC_WAIT) ||
+     (i_dec4.kind == DEC_HIT_HOLD) || (i_dec4.kind == DEC_ERR_HOLD)) |->
+      i_dec4.entry == i_dec4.src_entry);
+  a_new_entry_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec4.valid && (i_dec4.op == OP_NEW) &&
+    ((i_dec4.kind == DEC_MISS_ALLOC) || (i_dec4.kind == DEC_WAIT) ||
+     (i_dec4.kind == DEC_HIT_HOLD) || (i_dec4.kind == DEC_ERR_HOLD)) |->
+      free[i_dec4.entry]);
+`endif
+
+endmodule

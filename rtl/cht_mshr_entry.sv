@@ -1,0 +1,473 @@
+module cht_mshr_entry
+  import cht_pkg::*;
+#(
+    parameter int unsigned INDEX = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_walking,
+
+    // compare stage
+    input line_addr_t                  i_t4_line,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // placement fields of the decision are for the arrays
+    input dec_t                        i_dec4,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [WB_ENTRIES-1:0] i_alloc_hazard,
+
+    // writeback hazards
+    input logic       i_wb_set_valid,
+    input wb_idx_t    i_wb_set_idx,
+    input line_addr_t i_wb_set_line,
+    input logic       i_wb_clr_valid,
+    input wb_idx_t    i_wb_clr_idx,
+
+    // data path events
+    input logic      i_fill_done_valid,
+    input mshr_idx_t i_fill_done_entry,
+    input logic      i_fill_done_err,
+    input logic      i_fb_release_valid,
+    input mshr_idx_t i_fb_release_entry,
+
+    // grants of this entry
+    input logic i_ar_grant,
+    input logic i_fill_grant,
+    input logic i_replay_grant,
+    input logic i_serve,
+    input logic i_release_grant,
+
+    // predecessor events by entry index
+    input logic [MSHRS-1:0] i_line_end,
+    input logic [MSHRS-1:0] i_wait_end,
+
+    // status
+    output logic        o_free,
+    output logic        o_live,
+    output logic        o_line_hit,
+    output logic        o_accepts,
+    output target_idx_t o_next_target,
+    output logic        o_wait_hit,
+    output logic        o_tail,
+    output logic        o_hazard,
+    output line_addr_t  o_line,
+    output owner_t      o_owner,
+    output logic        o_dirty,
+    output owner_t      o_token_domain,
+
+    // requests
+    output logic    o_ar_request,
+    output logic    o_fill_request,
+    output logic    o_replay_request,
+    output logic    o_is_probe,
+    output req_t    o_head_req,
+    output ticket_t o_head_ticket,
+    output logic    o_serve_request,
+    output logic    o_held,
+    output logic    o_fill_error,
+    output logic    o_last,
+    output req_t    o_next_req,
+    output ticket_t o_next_ticket,
+    output logic    o_release_request
+);
+
+  localparam mshr_idx_t SELF = mshr_idx_t'(INDEX);
+  localparam int unsigned COUNT_BITS = TARGET_BITS + 1;
+
+  typedef enum logic [3:0] {
+    ST_FREE,
+    ST_PROBE,
+    ST_MISS,
+    ST_READY,
+    ST_FILLQ,
+    ST_FILLING,
+    ST_WAIT,
+    ST_HELD,
+    ST_DRAIN,
+    ST_RELEASE
+  } state_e;
+
+  // request as kept in a target slot, the line is the entry's
+  typedef struct packed {
+    logic       is_write;
+    logic       is_error;
+    logic       first_half;
+    logic [7:0] len;
+    logic       full_line;
+    axi_id_t    id;
+    owner_t     domain;
+    wdb_idx_t   wdb_slot;
+    ticket_t    ticket;
+  } target_t;
+
+  state_e                      state_r;
+  state_e                      state_nxt;
+  line_addr_t                  line_r;
+  line_addr_t                  line_nxt;
+  owner_t                      owner_r;
+  owner_t                      owner_nxt;
+  logic                        dirty_r;
+  logic                        dirty_nxt;
+  logic                        fill_error_r;
+  logic                        fill_error_nxt;
+  logic                        data_ready_r;
+  logic                        data_ready_nxt;
+  logic                        issued_r;
+  logic                        issued_nxt;
+  logic       [COUNT_BITS-1:0] count_r;
+  logic       [COUNT_BITS-1:0] count_nxt;
+  logic       [COUNT_BITS-1:0] served_r;
+  logic       [COUNT_BITS-1:0] served_nxt;
+  logic       [WB_ENTRIES-1:0] hazard_r;
+  logic       [WB_ENTRIES-1:0] hazard_nxt;
+  mshr_idx_t                   pred_r;
+  mshr_idx_t                   pred_nxt;
+  logic                        pred_wait_r;
+  logic                        pred_wait_nxt;
+  logic                        wake_r;
+  logic                        wake_nxt;
+  logic                        tail_r;
+  logic                        tail_nxt;
+  target_t    [   TARGETS-1:0] target_r;
+  target_t    [   TARGETS-1:0] target_nxt;
+
+  logic                        live;
+  logic                        wb_set_hit;
+  logic                        on_entry;
+  logic                        on_source;
+  logic                        replay;
+  logic                        full_write;
+  target_t                     incoming;
+  target_t                     next_target;
+  logic                        held_read;
+
+  // state classes
+  assign live = (state_r == ST_PROBE) || (state_r == ST_MISS) || (state_r == ST_READY) ||
+      (state_r == ST_FILLQ) || (state_r == ST_FILLING);
+  assign wb_set_hit = i_wb_set_valid && live && (line_r == i_wb_set_line);
+
+  // decision decode
+  assign on_entry = i_dec4.valid && (i_dec4.entry == SELF);
+  assign on_source = i_dec4.valid && (i_dec4.src_entry == SELF);
+  assign replay = i_dec4.op == OP_REPLAY;
+  assign full_write = i_dec4.req.is_write && i_dec4.req.full_line;
+
+  always_comb begin
+    incoming.is_write   = i_dec4.req.is_write;
+    incoming.is_error   = i_dec4.req.is_error || (i_dec4.kind == DEC_ERR_HOLD);
+    incoming.first_half = i_dec4.req.first_half;
+    incoming.len        = i_dec4.req.len;
+    incoming.full_line  = i_dec4.req.full_line;
+    incoming.id         = i_dec4.req.id;
+    incoming.domain     = i_dec4.req.domain;
+    incoming.wdb_slot   = i_dec4.req.wdb_slot;
+    incoming.ticket     = i_dec4.ticket;
+  end
+
+  assign next_target = target_r[served_r[TARGET_BITS-1:0]];
+  assign held_read   = !target_r[0].is_write && !target_r[0].is_error;
+
+  always_comb begin
+    state_nxt      = state_r;
+    line_nxt       = line_r;
+    owner_nxt      = owner_r;
+    dirty_nxt      = dirty_r;
+    fill_error_nxt = fill_error_r;
+    data_ready_nxt = data_ready_r;
+    issued_nxt     = issued_r;
+    count_nxt      = count_r;
+    served_nxt     = served_r;
+    hazard_nxt     = hazard_r;
+    pred_nxt       = pred_r;
+    pred_wait_nxt  = pred_wait_r;
+    wake_nxt       = wake_r;
+    tail_nxt       = tail_r;
+    target_nxt     = target_r;
+
+    // walk end
+    if ((state_r == ST_PROBE) && !issued_r && !i_walking) begin
+      state_nxt = data_ready_r ? ST_READY : ST_MISS;
+    end
+
+    // memory and tag pipeline grants
+    if (i_ar_grant || i_replay_grant) begin
+      issued_nxt = 1'b1;
+    end
+    if (i_fill_done_valid && (i_fill_done_entry == SELF)) begin
+      state_nxt      = ST_READY;
+      data_ready_nxt = 1'b1;
+      fill_error_nxt = i_fill_done_err;
+    end
+    if (i_fill_grant) begin
+      state_nxt = ST_FILLING;
+    end
+
+    // target service
+    if (i_serve) begin
+      if (state_r == ST_HELD) begin
+        state_nxt = held_read ? ST_DRAIN : ST_RELEASE;
+      end else begin
+        served_nxt = served_r + 1'b1;
+        if (fill_error_r && o_last) begin
+          state_nxt = ST_DRAIN;
+        end
+      end
+    end
+
+    // fill buffer and token release
+    if (i_fb_release_valid && (i_fb_release_entry == SELF)) begin
+      state_nxt = ST_RELEASE;
+    end
+    if (i_release_grant) begin
+      state_nxt = ST_FREE;
+    end
+
+    // decisions
+    if (i_dec4.valid) begin
+      unique case (i_dec4.kind)
+        DEC_HIT, DEC_ERR: begin
+          if (replay && on_source) begin
+            state_nxt = ST_RELEASE;
+          end
+        end
+        DEC_HIT_HOLD, DEC_ERR_HOLD: begin
+          if (on_entry) begin
+            state_nxt     = ST_HELD;
+            line_nxt      = i_dec4.req.line;
+            target_nxt[0] = incoming;
+            served_nxt    = '0;
+            count_nxt     = COUNT_BITS'(1);
+          end
+        end
+        DEC_MISS_ALLOC: begin
+          if (on_entry) begin
+            if (i_walking) begin
+              state_nxt = ST_PROBE;
+            end else begin
+              state_nxt = full_write ? ST_READY : ST_MISS;
+            end
+            line_nxt       = i_dec4.req.line;
+            owner_nxt      = i_dec4.req.domain;
+            dirty_nxt      = i_dec4.req.is_write;
+            fill_error_nxt = 1'b0;
+            data_ready_nxt = full_write;
+            issued_nxt     = 1'b0;
+            count_nxt      = COUNT_BITS'(1);
+            served_nxt     = '0;
+            hazard_nxt     = i_alloc_hazard;
+            target_nxt[0]  = incoming;
+          end
+        end
+        DEC_MISS_MERGE: begin
+          if (replay && on_source) begin
+            state_nxt = ST_RELEASE;
+          end
+          if (on_entry) begin
+            target_nxt[i_dec4.target] = incoming;
+            count_nxt = count_r + 1'b1;
+            dirty_nxt = dirty_r || i_dec4.req.is_write;
+          end
+        end
+        DEC_WAIT: begin
+          if (on_entry) begin
+            if (!replay) begin
+              line_nxt      = i_dec4.req.line;
+              target_nxt[0] = incoming;
+              tail_nxt      = 1'b1;
+            end
+            state_nxt     = ST_WAIT;
+            pred_nxt      = i_dec4.wait_pred;
+            pred_wait_nxt = i_dec4.wait_on_wait;
+            wake_nxt      = 1'b0;
+            issued_nxt    = 1'b0;
+          end else if (!replay && i_dec4.wait_on_wait && (i_dec4.wait_pred == SELF)) begin
+            tail_nxt = 1'b0;
+          end
+        end
+        DEC_PROBE_HIT: begin
+          if (on_source) begin
+            state_nxt      = ST_READY;
+            data_ready_nxt = 1'b1;
+            dirty_nxt      = dirty_r || i_dec4.line_dirty;
+            owner_nxt      = i_dec4.line_owner;
+          end
+        end
+        DEC_PROBE_MISS: begin
+          if (on_source) begin
+            state_nxt  = data_ready_r ? ST_READY : ST_MISS;
+            issued_nxt = 1'b0;
+          end
+        end
+        DEC_FILL, DEC_FILL_BYPASS: begin
+          if (on_source) begin
+            state_nxt = ST_DRAIN;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+
+    // served out entries request their fill, a merge reopens them
+    if (((state_nxt == ST_READY) || (state_nxt == ST_FILLQ)) && !fill_error_nxt) begin
+      state_nxt = (served_nxt == count_nxt) ? ST_FILLQ : ST_READY;
+    end
+
+    // writeback hazards
+    if (wb_set_hit) begin
+      hazard_nxt[i_wb_set_idx] = 1'b1;
+    end
+    if (i_wb_clr_valid) begin
+      hazard_nxt[i_wb_clr_idx] = 1'b0;
+    end
+
+    // predecessor events are latched because indices get reused
+    if (state_nxt == ST_WAIT) begin
+      if (pred_wait_nxt ? i_wait_end[pred_nxt] : i_line_end[pred_nxt]) begin
+        wake_nxt = 1'b1;
+      end
+    end else begin
+      tail_nxt = 1'b0;
+    end
+  end
+
+  // control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= ST_FREE;
+      dirty_r      <= 1'b0;
+      fill_error_r <= 1'b0;
+      data_ready_r <= 1'b0;
+      issued_r     <= 1'b0;
+      count_r      <= '0;
+      served_r     <= '0;
+      hazard_r     <= '0;
+      pred_r       <= '0;
+      pred_wait_r  <= 1'b0;
+      wake_r       <= 1'b0;
+      tail_r       <= 1'b0;
+    end else begin
+      state_r      <= state_nxt;
+      dirty_r      <= dirty_nxt;
+      fill_error_r <= fill_error_nxt;
+      data_ready_r <= data_ready_nxt;
+      issued_r     <= issued_nxt;
+      count_r      <= count_nxt;
+      served_r     <= served_nxt;
+      hazard_r     <= hazard_nxt;
+      pred_r       <= pred_nxt;
+      pred_wait_r  <= pred_wait_nxt;
+      wake_r       <= wake_nxt;
+      tail_r       <= tail_nxt;
+    end
+  end
+
+  // request fields, written before use
+  always_ff @(posedge i_clk) begin
+    line_r   <= line_nxt;
+    owner_r  <= owner_nxt;
+    target_r <= target_nxt;
+  end
+
+  // status
+  assign o_free = state_r == ST_FREE;
+  assign o_live = live;
+  assign o_line_hit = live && (line_r == i_t4_line);
+  assign o_accepts = (state_r != ST_FILLING) && (count_r < COUNT_BITS'(TARGETS));
+  assign o_next_target = count_r[TARGET_BITS-1:0];
+  assign o_wait_hit = (state_r == ST_WAIT) && (line_r == i_t4_line);
+  assign o_tail = tail_r;
+  assign o_hazard = |hazard_r;
+  assign o_line = line_r;
+  assign o_owner = owner_r;
+  assign o_dirty = dirty_r;
+  assign o_token_domain = target_r[0].domain;
+  assign o_fill_error = fill_error_r;
+  assign o_held = state_r == ST_HELD;
+
+  // tag pipeline and memory requests
+  assign o_ar_request = (state_r == ST_MISS) && !data_ready_r && !issued_r && !(|hazard_r) &&
+      !wb_set_hit;
+  assign o_fill_request = (state_r == ST_FILLQ) && !(|hazard_r) && !wb_set_hit;
+  assign o_is_probe = state_r == ST_PROBE;
+  assign o_replay_request = ((state_r == ST_WAIT) && wake_r && !issued_r) ||
+      ((state_r == ST_PROBE) && !issued_r && i_walking);
+  assign o_release_request = state_r == ST_RELEASE;
+
+  always_comb begin
+    o_head_req            = '0;
+    o_head_req.is_write   = target_r[0].is_write;
+    o_head_req.is_error   = target_r[0].is_error;
+    o_head_req.line       = line_r;
+    o_head_req.first_half = target_r[0].first_half;
+    o_head_req.len        = target_r[0].len;
+    o_head_req.full_line  = target_r[0].full_line;
+    o_head_req.id         = target_r[0].id;
+    o_head_req.domain     = target_r[0].domain;
+    o_head_req.wdb_slot   = target_r[0].wdb_slot;
+    o_head_ticket         = target_r[0].ticket;
+  end
+
+  // next target in arrival order
+  assign o_serve_request = ((state_r == ST_READY) && (served_r < count_r)) || (state_r == ST_HELD);
+  assign o_last = (state_r == ST_HELD) || (served_r + 1'b1 == count_r);
+
+  always_comb begin
+    o_next_req            = '0;
+    o_next_req.is_write   = next_target.is_write;
+    o_next_req.is_error   = next_target.is_error;
+    o_next_req.line       = line_r;
+    o_next_req.first_half = next_target.first_half;
+    o_next_req.len        = next_target.len;
+    o_next_req.full_line  = next_target.full_line;
+    o_next_req.id         = next_target.id;
+    o_next_req.domain     = next_target.domain;
+    o_next_req.wdb_slot   = next_target.wdb_slot;
+    o_next_ticket         = next_target.ticket;
+  end
+
+`ifndef SYNTHESIS
+  a_alloc_from_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    on_entry && !replay && (i_dec4.op == OP_NEW) &&
+    ((i_dec4.kind == DEC_MISS_ALLOC) || (i_dec4.kind == DEC_WAIT) ||
+     (i_dec4.kind == DEC_HIT_HOLD) || (i_dec4.kind == DEC_ERR_HOLD)) |-> state_r == ST_FREE);
+  a_replay_from_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    on_source && replay |-> state_r == ST_WAIT && issued_r);
+  a_merge_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    on_entry && (i_dec4.kind == DEC_MISS_MERGE) |->
+      live && (state_r != ST_FILLING) && (i_dec4.target == count_r[TARGET_BITS-1:0]) &&
+      (count_r < COUNT_BITS'(TARGETS)) && !(i_serve && fill_error_r && o_last) &&
+      !i_fill_grant);
+  a_fill_from_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    on_source && ((i_dec4.kind == DEC_FILL) || (i_dec4.kind == DEC_FILL_BYPASS)) |->
+      state_r == ST_FILLING);
+  a_probe_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    on_source && ((i_dec4.kind == DEC_PROBE_HIT) || (i_dec4.kind == DEC_PROBE_MISS)) |->
+      state_r == ST_PROBE && issued_r);
+  a_ar_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ar_grant |-> (state_r == ST_MISS) && !issued_r && (hazard_r == '0));
+  a_fill_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_grant |-> (state_r == ST_FILLQ) && (hazard_r == '0));
+  a_fill_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_done_valid && (i_fill_done_entry == SELF) |-> (state_r == ST_MISS) && issued_r);
+  a_fb_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fb_release_valid && (i_fb_release_entry == SELF) |-> state_r == ST_DRAIN);
+  a_serve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_serve |-> o_serve_request);
+  a_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_release_grant |-> state_r == ST_RELEASE);
+  a_served_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    live |-> (served_r <= count_r) && (count_r <= COUNT_BITS'(TARGETS)));
+`endif
+
+endmodule
