@@ -1,0 +1,28 @@
+#!/bin/bash
+# build and run the data path unit test, every shipped build unless builds are given
+cd "$(dirname "$0")/../../.." || exit 1
+out=build/dp
+mkdir -p $out
+files="rtl/cht_pkg.sv rtl/cht_dp_pkg.sv rtl/cht_fifo.sv rtl/cht_ram_1rw.sv rtl/cht_ram_1r1w.sv rtl/cht_hash.sv
+  rtl/cht_dp_restore.sv rtl/cht_dp_rd.sv rtl/cht_dp_fill_buf.sv rtl/cht_dp_wb_buf.sv rtl/cht_dp_cmdq.sv
+  rtl/cht_data_path.sv dv/unit/dp/tb_cht_data_path.sv"
+builds=("" "+define+CHT_R=1" "+define+CHT_R=2" "+define+CHT_R=8" "+define+CHT_WAYS=8+CHT_MSHRS=16+CHT_DOMAINS=4")
+[ $# -gt 0 ] && builds=("$@")
+status=0
+for d in "${builds[@]}"; do
+  tag=$(echo "default$d" | tr -c 'a-zA-Z0-9\n' '_')
+  if ! verilator --binary --timing --assert -j 4 -Wno-lint -Wno-style -Wno-fatal $d -Irtl $files \
+    --top-module tb_cht_data_path --Mdir $out/obj_$tag -o tb >$out/build_$tag.log 2>&1; then
+    echo "FAIL build [$d] ($out/build_$tag.log)"
+    status=1
+    continue
+  fi
+  if timeout 600 $out/obj_$tag/tb >$out/run_$tag.log 2>&1 && grep -q '^PASS' $out/run_$tag.log; then
+    echo "PASS [$d] $(grep -m1 '^responses' $out/run_$tag.log)"
+  else
+    echo "FAIL [$d] ($out/run_$tag.log)"
+    grep -m5 -E 'ERROR|Error' $out/run_$tag.log
+    status=1
+  fi
+done
+exit $status
