@@ -1,9 +1,9 @@
 module cht_hash
   import cht_pkg::*;
 (
-  input  tag_t       i_tag,
-  input  keystream_t i_ks,
-  output index_t     o_hash
+    input  tag_t       i_tag,
+    input  keystream_t i_ks,
+    output index_t     o_hash
 );
 
   // and level, one term per tag bit and output bit
