@@ -66,7 +66,8 @@ AxLOCK is ignored: an exclusive request is served as a normal access and answere
 exclusive access is not supported. The block never returns EXOKAY. RRESP and BRESP are OKAY for a request served from the
 cache or from memory, and SLVERR when the memory answered its line fill with SLVERR or DECERR.
 
-Write data follows AW order, as AXI4 requires. A W beat may arrive before its AW is accepted.
+Write data follows AW order, as AXI4 requires. WREADY stays low until the AW of the write it belongs to has been
+accepted.
 
 Ordering
 ~~~~~~~~
@@ -189,8 +190,10 @@ Registers
 ---------
 
 APB3 with a 12-bit address, 32-bit data and no wait states (PREADY is high whenever ``i_rst_n`` is). A transfer to an
-unmapped offset, a write to a read-only register and a refused write complete with PSLVERR and change nothing. A read of
-an unmapped offset returns zero. The salts cannot be read.
+unmapped or misaligned offset, a write to a read-only register and a refused write complete with PSLVERR and change
+nothing. A read of an unmapped offset returns zero. A write is cut to the field's width, and a refused quota write is
+judged on the cut value. When an event sets an IRQ_STATUS bit in the cycle software clears it, the bit stays set. The
+salts cannot be read.
 
 ==================== ======= ====== ====================================================================
 Offset               Name    Access Fields

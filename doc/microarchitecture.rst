@@ -151,7 +151,8 @@ NEW, REPLAY     miss, line entry accepts targets                       MISS_MERG
 NEW, REPLAY     miss, line entry full or its FILL issued               WAIT on the line entry
 NEW, REPLAY     miss, no line entry                                    MISS_ALLOC
 FILL            allocator finds a way                                  FILL (victim written back if dirty)
-FILL            no eligible way                                        FILL_BYPASS (line written back if dirty)
+FILL            no eligible way                                        FILL_BYPASS (line written back if dirty,
+                                                                       carried in ``line_dirty``)
 PROBE_OLD       hit in the previous epoch                              PROBE_HIT (line moves into the entry)
 PROBE_OLD       miss                                                   PROBE_MISS
 WALK            --                                                     WALK (see Re-key)
@@ -187,7 +188,9 @@ Entries
 ~~~~~~~
 
 Each admitted request holds one domain token and one global entry count from admission until its decision, and keeps it
-while it holds an MSHR entry. A hit that is due, an error that is due and a merge return both at the decision.
+while it holds an MSHR entry. A hit that is due, an error that is due and a merge return both at the decision. An
+erroneous request is admitted without a domain token. When it is held it takes a token of domain ``AxUSER mod
+DOMAINS`` at its decision and returns it with the entry, so MSHR_IN_USE of that domain counts it while it waits.
 
 =========== ============================================================================================
 State       Meaning
@@ -204,7 +207,10 @@ DRAIN       released by the pipeline, waiting for the data path to finish readin
 =========== ============================================================================================
 
 A line entry holds up to ``TARGETS`` (4) requests in arrival order. Target 0 is the request that allocated it. An entry
-whose target 0 is a full-line write does not read memory. From the FILL's issue on, the entry accepts no targets.
+whose target 0 is a full-line write does not read memory. From the FILL's issue on, the entry accepts no targets. An
+entry in FILLQ still accepts one and returns to READY to serve it. Its FILL request is withheld in every cycle in which
+the op at the compare stage has the entry's line, so a FILL never issues in the cycle a merge lands on its entry. An
+entry whose memory read failed accepts no targets, and a DRAIN entry is invisible to the line CAM.
 
 Targets are served from the fill buffer before the FILL, one at a time, each when it is due and its response space and a
 command slot are reserved: a read target returns the fill buffer line, a write target merges its bytes into it. A fill
@@ -276,13 +282,17 @@ Address restoration
 ~~~~~~~~~~~~~~~~~~~
 
 A victim's line address is ``{tag, set ^ salt_right[bank][e] ^ H(tag, salt_left[bank][e])}`` with ``e`` the victim's own
-epoch bit. No index is stored. The restoration hasher is on the victim path of the data path, and the restored line is
-announced to the MSHR file as ``wb_set`` when the writeback entry is written.
+epoch bit. No index is stored. The restoration hasher is on the victim path of the data path, in stage 5 of the
+evicting op.
 
 Writeback buffer
 ~~~~~~~~~~~~~~~~
 
-Every downstream write leaves through the ``WB_ENTRIES`` (8) writeback entries. ``AWID`` is the entry index, the burst is
+Every downstream write leaves through the ``WB_ENTRIES`` (8) writeback entries. An entry is reserved when a FILL or
+WALK issues and is allocated, or released, in stage 5 of that op. The restored line is computed in the same cycle and
+announced combinationally as ``wb_set``, and the MSHR file compares it with every live entry, including one allocated at
+that edge. A request to the victim's line that decides before the evicting op still finds the line in the cache, so no
+miss on the line can decide while its writeback is unannounced. ``AWID`` is the entry index, the burst is
 two beats, INCR, every strobe set. A writeback waits for the B response of an older writeback of the same line before its
 AW is sent. An error response loses the line, and its address is captured for the registers.
 
@@ -331,7 +341,8 @@ tag bank (R)              1RW      SETS x 592   fakeram
 state bank (R)            1R1W     SETS x 47    fakeregfile
 data array                1RW      32768 x 512  fakeram7_256x256 tiles
 fill buffer (2 halves)    1R1W     MSHRS x 256  fakeregfile
-write data buffer         1R1W     WDB x 288    fakeregfile
+write data buffer (2)     1R1W     WDB x 288    fakeregfile
+writeback buffer          1R1W     8 x 512      flops (4,096 bits)
 ========================= ======== ============ ==========================================
 
 Row widths are for the default build.
@@ -341,4 +352,5 @@ Testbench access
 
 The testbench reads the arrays only through the behavioral RAM models, whose array is named ``mem``. Tag bank ``i`` is
 ``u_tag.g_bank[i].u_tag_ram``, state bank ``i`` is ``u_tag.g_bank[i].u_state_ram``. A tag row is ``tag_entry_t`` packed
-way 0 lowest, a state row is ``state_row_t``.
+way 0 lowest, a state row is ``state_row_t``. The data array is ``u_dp.u_data_ram``, indexed by ``slot_of(bank, set,
+way)``, and the fill buffer halves are ``u_dp.u_fill_buf.g_half[h].u_ram``.
