@@ -1,0 +1,148 @@
+module cht_tag_arb
+  import cht_pkg::*;
+#(
+    localparam int unsigned R_FREE_BITS  = $clog2(RQ_LINES + 1),
+    localparam int unsigned B_FREE_BITS  = $clog2(BQ_DEPTH + 1),
+    localparam int unsigned DQ_FREE_BITS = $clog2(DQ_DEPTH + 1)
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_enable,
+    input  logic                        i_bubble,
+    input  logic                        i_new_valid,
+    input  req_t                        i_new_req,
+    output logic                        o_new_issue,
+    input  logic                        i_fill_valid,
+    input  mshr_op_t                    i_fill_op,
+    output logic                        o_fill_issue,
+    input  logic                        i_replay_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // fill_dirty is carried by fill ops only
+    input  mshr_op_t                    i_replay_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        i_replay_is_probe,
+    output logic                        o_replay_issue,
+    input  logic                        i_walk_valid,
+    input  bank_t                       i_walk_bank,
+    input  index_t                      i_walk_set,
+    output logic                        o_walk_issue,
+    input  logic     [ R_FREE_BITS-1:0] i_r_free,
+    input  logic     [ B_FREE_BITS-1:0] i_b_free,
+    input  logic     [DQ_FREE_BITS-1:0] i_dq_free,
+    input  logic     [       WB_BITS:0] i_wb_free,
+    output logic                        o_issue,
+    output op_t                         o_op,
+    output logic                        o_rsv_r,
+    output logic                        o_rsv_b,
+    output logic                        o_rsv_wb
+);
+
+  localparam int unsigned STARVE_BITS = $clog2(WALK_STARVE_SLOTS + 1);
+
+  logic                   r_ok;
+  logic                   b_ok;
+  logic                   slot_open;
+  logic                   new_ok;
+  logic                   fill_ok;
+  logic                   replay_ok;
+  logic                   walk_ok;
+  logic                   walk_starved;
+  logic                   response_op;
+  logic                   response_write;
+  logic [STARVE_BITS-1:0] starve_r;
+
+  // reservations
+  assign r_ok = (i_r_free != '0);
+  assign b_ok = (i_b_free != '0);
+  assign slot_open = i_enable && !i_bubble && (i_dq_free != '0);
+  assign new_ok = i_new_valid && (i_new_req.is_write ? b_ok : r_ok);
+  assign replay_ok = i_replay_valid && (i_replay_is_probe || (i_replay_op.req.is_write ? b_ok : r_ok));
+  assign fill_ok = i_fill_valid && (i_wb_free != '0);
+  assign walk_ok = i_walk_valid && (i_wb_free != '0);
+  assign walk_starved = (starve_r == STARVE_BITS'(WALK_STARVE_SLOTS));
+
+  // priority
+  always_comb begin
+    o_new_issue    = 1'b0;
+    o_fill_issue   = 1'b0;
+    o_replay_issue = 1'b0;
+    o_walk_issue   = 1'b0;
+    if (slot_open) begin
+      if (walk_ok && walk_starved) begin
+        o_walk_issue = 1'b1;
+      end else if (fill_ok) begin
+        o_fill_issue = 1'b1;
+      end else if (replay_ok) begin
+        o_replay_issue = 1'b1;
+      end else if (new_ok) begin
+        o_new_issue = 1'b1;
+      end else if (walk_ok) begin
+        o_walk_issue = 1'b1;
+      end
+    end
+  end
+
+  assign o_issue = o_new_issue || o_fill_issue || o_replay_issue || o_walk_issue;
+
+  // issued op
+  always_comb begin
+    o_op = '0;
+    if (o_fill_issue) begin
+      o_op.op         = OP_FILL;
+      o_op.req        = i_fill_op.req;
+      o_op.entry      = i_fill_op.entry;
+      o_op.ticket     = i_fill_op.ticket;
+      o_op.fill_dirty = i_fill_op.fill_dirty;
+    end else if (o_replay_issue) begin
+      o_op.op     = i_replay_is_probe ? OP_PROBE_OLD : OP_REPLAY;
+      o_op.req    = i_replay_op.req;
+      o_op.entry  = i_replay_op.entry;
+      o_op.ticket = i_replay_op.ticket;
+    end else if (o_new_issue) begin
+      o_op.op  = OP_NEW;
+      o_op.req = i_new_req;
+    end else if (o_walk_issue) begin
+      o_op.op        = OP_WALK;
+      o_op.walk_bank = i_walk_bank;
+      o_op.walk_set  = i_walk_set;
+    end
+  end
+
+  // response space
+  assign response_op = o_new_issue || (o_replay_issue && !i_replay_is_probe);
+  assign response_write = o_new_issue ? i_new_req.is_write : i_replay_op.req.is_write;
+  assign o_rsv_r = response_op && !response_write;
+  assign o_rsv_b = response_op && response_write;
+  assign o_rsv_wb = o_fill_issue || o_walk_issue;
+
+  // walk starvation, counted in slots taken by other ops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      starve_r <= '0;
+    end else if (!i_walk_valid || o_walk_issue) begin
+      starve_r <= '0;
+    end else if (o_issue && !walk_starved) begin
+      starve_r <= starve_r + 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_new_issue, o_fill_issue, o_replay_issue, o_walk_issue}
+  ));
+  a_issue_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_issue |-> i_enable && !i_bubble && (i_dq_free != '0));
+  a_rsv_r_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsv_r |-> r_ok);
+  a_rsv_b_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsv_b |-> b_ok);
+  a_rsv_wb_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsv_wb |-> (i_wb_free != '0));
+  a_starved_walk_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (walk_starved && i_walk_valid && o_issue) |-> o_walk_issue);
+`endif
+
+endmodule
