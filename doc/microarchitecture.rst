@@ -210,7 +210,9 @@ A line entry holds up to ``TARGETS`` (4) requests in arrival order. Target 0 is 
 whose target 0 is a full-line write does not read memory. From the FILL's issue on, the entry accepts no targets. An
 entry in FILLQ still accepts one and returns to READY to serve it. Its FILL request is withheld in every cycle in which
 the op at the compare stage has the entry's line, so a FILL never issues in the cycle a merge lands on its entry. An
-entry whose memory read failed accepts no targets, and a DRAIN entry is invisible to the line CAM.
+entry whose memory read failed still accepts targets. Its last service is held back while the compare stage holds an op
+to its line, so a request cannot join after the entry has answered its last target. A DRAIN entry is invisible to the
+line CAM.
 
 Targets are served from the fill buffer before the FILL, one at a time, each when it is due and its response space and a
 command slot are reserved: a read target returns the fill buffer line, a write target merges its bytes into it. A fill

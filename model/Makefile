@@ -7,9 +7,9 @@ MODELS := cht_msg cht_pipe
 
 # each entry: variant name, model, constant to flip, message the checker must report
 AS_WRITTEN := \
-  msg_restore:cht_msg:RESTORE_GUARD:memory.read.issued.while.a.writeback \
-  pipe_restore:cht_pipe:RESTORE_GUARD:memory.read.issued.while.a.writeback \
-  pipe_fillq:cht_pipe:FILLQ_MERGE:FILL.decides.with.a.target.not.served
+  msg_late_announce:cht_msg:ANNOUNCE_AT_DECISION:memory.read.issued.while.a.writeback \
+  pipe_late_announce:cht_pipe:ANNOUNCE_STAGE5:memory.read.issued.while.a.writeback \
+  pipe_no_withhold:cht_pipe:FILL_WITHHOLD:FILL.decides.with.a.target.not.served
 
 .PHONY: all as-written broken clean $(MODELS)
 
@@ -65,16 +65,17 @@ broken:
 	@command -v $(RUMUR) >/dev/null || { echo "$(RUMUR) not found"; exit 1; }
 	@mkdir -p $(BUILD)
 	$(call broken_variant,msg_no_wait_tail,cht_msg,s/if wtail\[l\] != MSHRS then/if false then/,deadlock|liveness property)
-	$(call broken_variant,msg_merge_filling,cht_msg,s/FILLQ & FILLQ_MERGE/FILLQ \& FILLQ_MERGE | ent[e].st = FILLING/,Assertion failed|invariant .* failed)
+	$(call broken_variant,msg_merge_filling,cht_msg,s/ent\[e\]\.st = MISS \| ent\[e\]\.st = READY \| ent\[e\]\.st = FILLQ/ent[e].st = FILLING | &/,Assertion failed|invariant .* failed)
 	$(call broken_variant,msg_probe_clean,cht_msg,s/ent\[e\].dirty := way.dirty;/ent[e].dirty := false;/,the last write survives)
 	$(call broken_variant,msg_no_hazard,cht_msg,s/if wb\[w\].line = ent\[e\].line then return true/if false then return true/,memory read issued while)
-	$(call broken_variant,msg_walk_ends_early,cht_msg,/forall w: wb_t do wb\[w\].st != W_PEND endforall/d,memory read issued while)
 	$(call broken_variant,msg_no_domain_guard,cht_msg,s/^ *& !queued_elsewhere.*$$//,leave in request order)
 	$(call broken_variant,msg_probe_blind,cht_msg,s/if holds_old\(ent\[e\].line\) then/if false then/,at most one owner|a memory miss has no cached copy|last write)
 	$(call broken_variant,pipe_no_bubble,cht_pipe,s/FILL_BUBBLE: true/FILL_BUBBLE: false/,tag bank read in the cycle)
 	$(call broken_variant,pipe_no_stage5_tag,cht_pipe,s/if p5.valid & p5.wr_tag then row.tag/if false then row.tag/,compare stage misses)
 	$(call broken_variant,pipe_no_stage6_state,cht_pipe,s/elsif p6.valid & p6.wr_state then/elsif false then/,compare stage misses)
 	$(call broken_variant,pipe_no_wait_tail,cht_pipe,s/if wtail\[l\] != MSHRS then/if false then/,deadlock|liveness property)
+	$(call broken_variant,pipe_no_same_edge_set,cht_pipe,s/\| w = set_now &/| false \&/,memory read issued while)
+	$(call broken_variant,pipe_withhold_new_only,cht_pipe,s/if p4.op = O_NEW \| p4.op = O_REPLAY then/if p4.op = O_NEW then/,target not served)
 
 clean:
 	rm -rf $(BUILD)

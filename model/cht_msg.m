@@ -8,10 +8,8 @@ const
   -- free response lines the MSHR file needs before it serves
   MSHR_SPACE: 1;
   ERRORS: 1;
-  -- an entry waits for the restorations pending at its allocation and at its PROBE_OLD
-  RESTORE_GUARD: true;
-  -- a request that misses on an entry in FILLQ joins it instead of waiting
-  FILLQ_MERGE: false;
+  -- the evicting decision announces its victim's line, else a later step does
+  ANNOUNCE_AT_DECISION: true;
 
 type
   req_t: 1..NREQ;
@@ -64,7 +62,6 @@ type
     pred: ent_p;
     pwait: boolean;
     woken: boolean;
-    pv: array [wb_t] of boolean;
   end;
 
   wb_r: record
@@ -157,7 +154,7 @@ end;
 
 function accepts(e: ent_t): boolean;
 begin
-  return (ent[e].st = PROBE | ent[e].st = MISS | ent[e].st = READY | ent[e].st = FILLQ & FILLQ_MERGE)
+  return (ent[e].st = PROBE | ent[e].st = MISS | ent[e].st = READY | ent[e].st = FILLQ)
          & ent[e].ntg < TARGETS & !ent[e].err;
 end;
 
@@ -195,15 +192,6 @@ begin
     if wb[w].st = W_KNOWN | wb[w].st = W_SENT then
       if wb[w].line = ent[e].line then return true; endif;
     endif;
-  endfor;
-  return false;
-end;
-
-function restore_block(e: ent_t): boolean;
-begin
-  if !RESTORE_GUARD then return false; endif;
-  for w: wb_t do
-    if ent[e].pv[w] then return true; endif;
   endfor;
   return false;
 end;
@@ -248,11 +236,6 @@ begin
   ent[e].st := s;
   ent[e].line := l;
   ent[e].dom := d;
-  if s = PROBE | s = MISS then
-    for w: wb_t do
-      ent[e].pv[w] := wb[w].st = W_PEND;
-    endfor;
-  endif;
 end;
 
 procedure push(r: req_t; d: dir_t);
@@ -447,7 +430,11 @@ procedure new_writeback(l: line_t; v: val_t);
 var w: wb_t;
 begin
   w := free_wb_idx();
-  wb[w].st := W_PEND;
+  if ANNOUNCE_AT_DECISION then
+    wb[w].st := W_KNOWN;
+  else
+    wb[w].st := W_PEND;
+  endif;
   wb[w].line := l;
   wb[w].val := v;
   wb[w].behind := false;
@@ -560,14 +547,11 @@ ruleset e: ent_t do
       ent[e].st := READY;
     else
       ent[e].st := MISS;
-      for w: wb_t do
-        if wb[w].st = W_PEND then ent[e].pv[w] := true; endif;
-      endfor;
     endif;
   end;
 
   rule "FILL issue"
-    ent[e].st = FILLQ & !hazard(e) & !restore_block(e) & wb_free_n() > wbres
+    ent[e].st = FILLQ & !hazard(e) & wb_free_n() > wbres
   ==>
   begin
     wbres := wbres + 1;
@@ -601,7 +585,7 @@ ruleset e: ent_t do
 
   rule "AR issues"
     ent[e].st = MISS & !ent[e].ar & req[ent[e].tg[0]].kind != FW
-    & !hazard(e) & !restore_block(e)
+    & !hazard(e)
   ==>
   begin
     assert !wb_in_flight(ent[e].line) "memory read issued while a writeback of its line is in flight";
@@ -690,14 +674,11 @@ endruleset;
 -- writeback buffer and memory
 
 ruleset w: wb_t do
-  rule "address restored"
+  rule "line announced"
     wb[w].st = W_PEND
   ==>
   begin
     wb[w].st := W_KNOWN;
-    for e: ent_t do
-      if is_line_state(ent[e].st) then ent[e].pv[w] := false; endif;
-    endfor;
   end;
 
   rule "AW issues"
@@ -751,7 +732,6 @@ end;
 
 rule "walk ends"
   walking & !holds_old(0) & !holds_old(1)
-  & forall w: wb_t do wb[w].st != W_PEND endforall
   & forall e: ent_t do ent[e].st != FILLING endforall
 ==>
 begin

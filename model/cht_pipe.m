@@ -7,10 +7,10 @@ const
   RQDEPTH: 2;
   DQ: 3;
   ERRORS: 1;
-  -- an entry waits for the writeback reservations open at its allocation
-  RESTORE_GUARD: true;
-  -- a request that misses on an entry in FILLQ joins it instead of waiting
-  FILLQ_MERGE: false;
+  -- a victim's line is announced in stage 5 of its evicting op, else when its data is written
+  ANNOUNCE_STAGE5: true;
+  -- no FILL issues while the compare stage holds a NEW or REPLAY op to its line
+  FILL_WITHHOLD: true;
   -- no op issues two cycles after a FILL
   FILL_BUBBLE: true;
 
@@ -39,7 +39,7 @@ type
   kind_e: enum { RD, PW, FW };
   rst_e: enum { R_NONE, R_QUEUED, R_ACTIVE, R_DONE };
   est_e: enum { FREE, MISS, READY, FILLQ, FILLING, WAIT, HELD, DRAIN };
-  wst_e: enum { W_FREE, W_RES, W_KNOWN, W_SENT };
+  wst_e: enum { W_FREE, W_RES, W_SET, W_KNOWN, W_SENT };
   op_e: enum { O_NONE, O_NEW, O_REPLAY, O_FILL };
   cmd_e: enum { C_HIT_RD, C_HIT_WR, C_HOLD_RD, C_HOLD_WR, C_FILL, C_BYPASS,
                 C_SERVE_RD, C_SERVE_WR, C_PUSH };
@@ -77,7 +77,7 @@ type
     pwait: boolean;
     woken: boolean;
     wb: wb_p;
-    pv: array [wb_t] of boolean;
+    hz: array [wb_t] of boolean;
   end;
 
   wb_r: record
@@ -126,6 +126,8 @@ var
   ent_free: ent_n;
   wtail: array [line_t] of ent_p;
   wb: array [wb_t] of wb_r;
+  -- writeback entry announced in the current cycle, WBS between cycles
+  set_now: wb_p;
 
   -- pipeline registers: hash, read, compare, act, and the act row one cycle later
   p2: op_r;
@@ -191,7 +193,7 @@ end;
 
 function accepts(e: ent_t): boolean;
 begin
-  return (ent[e].st = MISS | ent[e].st = READY | ent[e].st = FILLQ & FILLQ_MERGE)
+  return (ent[e].st = MISS | ent[e].st = READY | ent[e].st = FILLQ)
          & ent[e].ntg < TARGETS & !ent[e].err;
 end;
 
@@ -211,22 +213,26 @@ begin
   return WBS;
 end;
 
+function announced(w: wb_t): boolean;
+begin
+  return wb[w].st = W_SET | wb[w].st = W_KNOWN | wb[w].st = W_SENT;
+end;
+
 function hazard(e: ent_t): boolean;
 begin
   for w: wb_t do
-    if wb[w].st = W_KNOWN | wb[w].st = W_SENT then
-      if wb[w].line = ent[e].line then return true; endif;
-    endif;
+    if ent[e].hz[w] then return true; endif;
   endfor;
   return false;
 end;
 
-function restore_block(e: ent_t): boolean;
+-- the compare stage holds an op that may merge into the entry
+function claimed(e: ent_t): boolean;
 begin
-  if !RESTORE_GUARD then return false; endif;
-  for w: wb_t do
-    if ent[e].pv[w] then return true; endif;
-  endfor;
+  if !FILL_WITHHOLD then return false; endif;
+  if p4.op = O_NEW | p4.op = O_REPLAY then
+    return req[p4.r].line = ent[e].line;
+  endif;
   return false;
 end;
 
@@ -268,7 +274,7 @@ end;
 
 function fill_ready(e: ent_t): boolean;
 begin
-  return ent[e].st = FILLQ & !hazard(e) & !restore_block(e)
+  return ent[e].st = FILLQ & !hazard(e) & !claimed(e)
          & free_wb_idx() != WBS & dq_free() >= 1;
 end;
 
@@ -315,7 +321,8 @@ begin
   ent[e].err := false;
   if s = MISS then
     for w: wb_t do
-      ent[e].pv[w] := wb[w].st = W_RES;
+      ent[e].hz[w] := w != set_now & announced(w) & wb[w].line = l
+                      | w = set_now & wb[w].line = l;
     endfor;
   endif;
 end;
@@ -553,13 +560,11 @@ begin
   else
     undefine wb[w];
     wb[w].st := W_FREE;
-    for x: ent_t do
-      if is_line_state(ent[x].st) then ent[x].pv[w] := false; endif;
-    endfor;
     c.wb := WBS;
   endif;
   ent[e].st := DRAIN;
   undefine ent[e].wb;
+  undefine ent[e].hz;
   wake_line(e);
 end;
 
@@ -572,8 +577,22 @@ begin
   endif;
 end;
 
-procedure wb_set(w: wb_t; v: val_t);
+-- wb_set: every live entry of the line records the writeback
+procedure announce(w: wb_t);
 begin
+  wb[w].st := W_SET;
+  set_now := w;
+  for x: ent_t do
+    if is_line_state(ent[x].st) then
+      if ent[x].line = wb[w].line then ent[x].hz[w] := true; endif;
+    endif;
+  endfor;
+end;
+
+procedure wb_data(w: wb_t; v: val_t);
+begin
+  if !ANNOUNCE_STAGE5 then announce(w); endif;
+  assert wb[w].st = W_SET "writeback data for an entry whose line is not announced";
   wb[w].st := W_KNOWN;
   wb[w].val := v;
   wb[w].behind := false;
@@ -581,9 +600,6 @@ begin
     if x != w & wb[x].st = W_KNOWN | x != w & wb[x].st = W_SENT then
       if wb[x].line = wb[w].line then wb[w].behind := true; endif;
     endif;
-  endfor;
-  for x: ent_t do
-    if is_line_state(ent[x].st) then ent[x].pv[w] := false; endif;
   endfor;
 end;
 
@@ -611,7 +627,7 @@ begin
     endif;
   case C_FILL:
     if c.victim & c.phase = 0 then
-      wb_set(c.wb, arr);
+      wb_data(c.wb, arr);
       dq[0].phase := 1;
       fin := false;
     else
@@ -619,7 +635,7 @@ begin
       release_fb(c.e);
     endif;
   case C_BYPASS:
-    if c.victim then wb_set(c.wb, ent[c.e].fb); endif;
+    if c.victim then wb_data(c.wb, ent[c.e].fb); endif;
     release_fb(c.e);
   case C_SERVE_RD:
     if !ent[c.e].err then check_read(c.r, ent[c.e].fb); endif;
@@ -686,6 +702,13 @@ begin
   pick.op := O_NONE;
   fill_e := MSHRS;
   mcmd_valid := false;
+
+  -- stage 5 allocates the victim's writeback entry and announces its line
+  if ANNOUNCE_STAGE5 & p5.valid & p5.cmd then
+    if p5cmd.kind = C_FILL | p5cmd.kind = C_BYPASS then
+      if p5cmd.victim then announce(p5cmd.wb); endif;
+    endif;
+  endif;
 
   -- issue: arbiter on the state at the start of the cycle
   if !(FILL_BUBBLE & p3.op = O_FILL) then
@@ -787,6 +810,7 @@ begin
           if req[r].kind != RD then poison[req[r].line] := true; endif;
           mcmd.last := true;
           ent[ms].st := DRAIN;
+          undefine ent[ms].hz;
           wake_line(ms);
         else
           ent[ms].st := FILLQ;
@@ -805,7 +829,7 @@ begin
     if ent[e].st = MISS then
       if req[ent[e].tg[0]].kind = FW then
         ent[e].st := READY;
-      elsif !ent[e].ar & !hazard(e) & !restore_block(e) then
+      elsif !ent[e].ar & !hazard(e) then
         assert !wb_in_flight(ent[e].line) "memory read issued while a writeback of its line is in flight";
         ent[e].ar := true;
       endif;
@@ -868,6 +892,7 @@ begin
   p3 := p2;
   p2 := pick;
   if p2.op = O_NONE then undefine p2; p2.op := O_NONE; endif;
+  set_now := WBS;
 end;
 
 -- upstream
@@ -945,6 +970,9 @@ ruleset w: wb_t do
         if wb[x].line = wb[w].line then wb[x].behind := false; endif;
       endif;
     endfor;
+    for e: ent_t do
+      if is_line_state(ent[e].st) then ent[e].hz[w] := false; endif;
+    endfor;
     undefine wb[w];
     wb[w].st := W_FREE;
   end;
@@ -999,6 +1027,7 @@ begin
   endfor;
   undefine wb;
   for w: wb_t do wb[w].st := W_FREE; endfor;
+  set_now := WBS;
   undefine p2; p2.op := O_NONE;
   undefine p3; p3.op := O_NONE;
   undefine p4; p4.op := O_NONE;
