@@ -140,9 +140,13 @@ module cht_tag_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsv_b |-> b_ok);
   a_rsv_wb_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsv_wb |-> (i_wb_free != '0));
+  // a starved walk waiting for a writeback entry lets ops through that need none, never a fill
   a_starved_walk_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (walk_starved && i_walk_valid && o_issue) |-> o_walk_issue);
+    (walk_starved && walk_ok && o_issue) |-> o_walk_issue);
+  a_starved_walk_before_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (walk_starved && i_walk_valid) |-> !o_fill_issue);
 `endif
 
 endmodule
