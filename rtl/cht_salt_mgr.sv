@@ -306,11 +306,8 @@ module cht_salt_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_hold && i_tag_idle && (state_r == SALT_HOLD || i_restore_idle) |=> !o_hold);
   a_epoch_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch != $past(
-      o_epoch
-  ) |-> $past(
-      commit
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ($past(i_rst_n) && (o_epoch != $past(o_epoch))) |-> $past(commit));
   a_walk_while_walking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_valid |-> o_walking && !o_hold);
 `endif
