@@ -15,7 +15,8 @@ i_clk       in     the only clock, 480 MHz
 i_rst_n     in     synchronous active-low reset for the whole block and all four interfaces
 =========== ====== ==============================================================================================
 
-While ``i_rst_n`` is low every ready and valid output is low, and no port accepts a transfer. Reset loses every line and
+A reset lasts at least one cycle. From the first rising edge at which ``i_rst_n`` is low until it rises again, every
+ready and valid output is low and no port accepts a transfer. PREADY follows ``i_rst_n`` directly. Reset loses every line and
 all dirty data and ends every outstanding transaction, so the upstream master, the memory and the TRNG must be reset with
 the block. After reset the block clears its state arrays (``SETS`` cycles) and draws its salts from the TRNG. AWREADY,
 WREADY and ARREADY stay low until both are done and ``STATUS.INIT_DONE`` is 1. The APB port works from the first cycle
@@ -85,7 +86,8 @@ two requests to one line, any IDs, domains or directions    performed in one ord
                                                             performed before it and none after
 =========================================================== ================================================
 
-A read that follows the B response of a write to the same line returns that write's data. A read and a write to one line
+A read that follows the B response of a write to the same line returns that write's data. Two requests to one line
+from the same direction and ``ID[3:0]`` are performed in arrival order. A read and a write to one line
 that are both outstanding may be performed in either order. Two writes to one line that are both outstanding may be
 performed in either order, and the bytes that both set come from the one performed last.
 
@@ -169,7 +171,8 @@ use. Inside a set an invalid way is used first, otherwise tree-PLRU chooses.
 Domains
 -------
 
-Each domain has a way mask, an occupancy cap, an MSHR quota and an admission weight. A line is owned by the domain whose
+Each domain has a way mask, an occupancy cap, an MSHR quota and an admission weight. A line that a miss finds under
+the old salts during a walk keeps its owner, and is installed under the new salts within that owner's way mask and cap. A line is owned by the domain whose
 miss installed it, and a hit from any domain is served from it. A miss of domain ``d`` installs only in ways of
 ``WAY_MASK[d]``. While ``OCCUPANCY[d] < OCC_CAP[d]`` it uses the chosen candidate. At the cap it replaces one of its own
 lines, in the chosen candidate if that set holds one, otherwise in the next candidate in bank rotation that does. When
@@ -222,4 +225,4 @@ Offset               Name    Access Fields
 Per-domain registers exist for ``d < DOMAINS``. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
 Configuration written under traffic applies to requests decided after the write. Lowering a quota below the entries in
 use blocks that domain's admission until enough complete. A request counts once in HIT_COUNT or MISS_COUNT, at its first
-lookup. The C header ``sw/cht_llc_regs.h`` gives these offsets and fields.
+lookup. Erroneous requests count in neither. The C header ``sw/cht_llc_regs.h`` gives these offsets and fields.

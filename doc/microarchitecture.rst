@@ -353,6 +353,7 @@ Testbench access
 ----------------
 
 The testbench reads the arrays only through the behavioral RAM models, whose array is named ``mem``. Tag bank ``i`` is
-``u_tag.g_bank[i].u_tag_ram``, state bank ``i`` is ``u_tag.g_bank[i].u_state_ram``. A tag row is ``tag_entry_t`` packed
-way 0 lowest, a state row is ``state_row_t``. The data array is ``u_dp.u_data_ram``, indexed by ``slot_of(bank, set,
-way)``, and the fill buffer halves are ``u_dp.u_fill_buf.g_half[h].u_ram``.
+``u_tag.g_bank[i].u_tag_ram``, state bank ``i`` is ``u_tag.g_bank[i].u_state_ram``. A tag row is WAYS ``tag_entry_t`` packed
+with way 0 lowest, each ``{tag, epoch, owner}`` from the most significant bit down. A state row is ``state_row_t``,
+``{valid, dirty, plru}`` from the most significant bit down, with way 0 the lowest bit of each field. The data array is ``u_dp.u_data_ram``, row ``(bank * SETS + set) * WAYS +
+way``, and the fill buffer halves are ``u_dp.u_fill_buf.g_half[h].u_ram``.

@@ -1,0 +1,695 @@
+#include "ref_model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+#include <functional>
+
+namespace cht {
+
+std::vector<int> beat_halves(const Txn& t) {
+  int h0 = int((t.addr >> 5) & 1);
+  if (t.len == 0) return {h0};
+  if (t.burst == BURST_INCR) return {0, 1};
+  return {h0, 1 - h0};
+}
+
+LineWrite write_bytes(const Txn& t) {
+  LineWrite w;
+  auto halves = beat_halves(t);
+  for (size_t k = 0; k < halves.size() && k < t.wdata.size(); k++) {
+    for (int i = 0; i < 32; i++)
+      if ((t.wstrb[k] >> i) & 1) {
+        int byte = halves[k] * 32 + i;
+        w.data[size_t(byte)] = t.wdata[k][size_t(i)];
+        w.mask |= uint64_t(1) << byte;
+      }
+  }
+  return w;
+}
+
+Line apply_write(const Line& base, const LineWrite& w) {
+  Line out = base;
+  for (int i = 0; i < 64; i++)
+    if ((w.mask >> i) & 1) out[size_t(i)] = w.data[size_t(i)];
+  return out;
+}
+
+namespace {
+std::string hex_half(const Line& l, int half) {
+  std::string s;
+  char b[4];
+  for (int i = 31; i >= 0; i--) {
+    snprintf(b, sizeof b, "%02x", l[size_t(half * 32 + i)]);
+    s += b;
+  }
+  return s;
+}
+std::string hex_beat(const Beat& l) {
+  std::string s;
+  char b[4];
+  for (int i = 31; i >= 0; i--) {
+    snprintf(b, sizeof b, "%02x", l[size_t(i)]);
+    s += b;
+  }
+  return s;
+}
+constexpr uint64_t NEVER = UINT64_MAX;
+}  // namespace
+
+RefModel::RefModel(Harness& h)
+    : h_(h),
+      geo_(Geometry::from_build(unsigned(h.cfg.capacity_kib), unsigned(h.cfg.r), unsigned(h.cfg.ways))),
+      salts_(geo_) {
+  h.add_observer(this);
+  occ_.assign(size_t(h.cfg.domains), 0);
+  legal_by_domain_.assign(size_t(h.cfg.domains), 0);
+  erroneous_by_domain_.assign(size_t(h.cfg.domains), 0);
+  reset_domains();
+}
+
+void RefModel::reset_domains() {
+  size_t n = size_t(h_.cfg.domains);
+  mask_.assign(n, h_.cfg.ways >= 32 ? 0xFFFFFFFFu : (1u << h_.cfg.ways) - 1);
+  cap_.assign(n, uint32_t(h_.cfg.r * h_.cfg.sets * h_.cfg.ways));
+  mask_union_.assign(n, 0);
+  cap_bound_.assign(n, 0);
+  out_by_domain_.assign(n, 0);
+}
+
+std::string RefModel::where(const Txn& t) const {
+  char buf[200];
+  snprintf(buf, sizeof buf, "%s serial %llu id %02x dom %u addr %012llx len %u size %u burst %u (req %d, accepted @%llu)",
+           t.write ? "write" : "read", (unsigned long long)t.serial, t.id, t.domain, (unsigned long long)t.addr, t.len,
+           t.size, t.burst, t.requester, (unsigned long long)t.accept_cycle);
+  return buf;
+}
+
+RefModel::LineState& RefModel::line_state(uint64_t line) {
+  auto it = lines_.find(line);
+  if (it != lines_.end()) return it->second;
+  LineState& ls = lines_[line];
+  ls.base.push_back(h_.dram.peek(line));
+  return ls;
+}
+
+bool RefModel::known(uint64_t line) const {
+  auto it = lines_.find(line);
+  return it == lines_.end() || (!it->second.unknown && it->second.base.size() == 1 && it->second.writes.empty());
+}
+
+Line RefModel::value(uint64_t line) {
+  LineState& ls = line_state(line);
+  if (ls.unknown || ls.base.size() != 1 || !ls.writes.empty()) {
+    char buf[120];
+    snprintf(buf, sizeof buf, "model: value of line %011llx asked while ambiguous", (unsigned long long)line);
+    h_.fail(buf);
+  }
+  return ls.base.front();
+}
+
+// Every value the line can hold for an observer: each base value with a set of pending
+// writes applied, the set closed under per-bucket arrival order, holding every write whose
+// B arrived before must_before and none accepted at or after exclude_from.
+std::vector<Line> RefModel::possible(const LineState& ls, uint64_t must_before, uint64_t exclude_from) const {
+  std::vector<const PendingWrite*> el;
+  for (auto& w : ls.writes)
+    if (w.accept < exclude_from) el.push_back(&w);
+  std::map<int, std::vector<int>> chains;
+  for (size_t i = 0; i < el.size(); i++) chains[el[i]->bucket].push_back(int(i));
+  std::vector<std::vector<int>> ch;
+  for (auto& kv : chains) ch.push_back(kv.second);
+  int must = 0;
+  for (auto* w : el)
+    if (w->b_cycle < must_before) must++;
+
+  std::set<Line> out;
+  std::vector<size_t> pos(ch.size(), 0);
+  size_t limit = 20000;
+  std::vector<bool> in(el.size(), false);
+  std::function<void(const Line&, int)> dfs = [&](const Line& v, int included_must) {
+    if (out.size() > limit) return;
+    if (included_must == must) out.insert(v);
+    for (size_t c = 0; c < ch.size(); c++) {
+      if (pos[c] >= ch[c].size()) continue;
+      const PendingWrite* w = el[size_t(ch[c][pos[c]])];
+      // a write whose B came before w was accepted is performed before w
+      bool ready = true;
+      for (size_t j = 0; j < el.size() && ready; j++)
+        if (!in[j] && el[j] != w && el[j]->b_cycle < w->accept) ready = false;
+      if (!ready) continue;
+      size_t wi = size_t(ch[c][pos[c]]);
+      in[wi] = true;
+      pos[c]++;
+      dfs(apply_write(v, w->w), included_must + (w->b_cycle < must_before ? 1 : 0));
+      pos[c]--;
+      in[wi] = false;
+    }
+  };
+  for (auto& b : ls.base) dfs(b, 0);
+  if (out.size() > limit) return {};  // too many orders to list: the caller skips the check
+  return std::vector<Line>(out.begin(), out.end());
+}
+
+void RefModel::try_collapse(uint64_t line, LineState& ls) {
+  (void)line;
+  // Fold the oldest writes into the base while their place in the line's order is certain:
+  // the B came before every outstanding read was accepted, and before every later write of
+  // another bucket was accepted.
+  uint64_t first_read = NEVER;
+  for (auto& r : ls.reads) first_read = std::min(first_read, r.accept);
+  size_t n = 0;
+  while (n < ls.writes.size()) {
+    const PendingWrite& w = ls.writes[n];
+    if (w.b_cycle == NEVER || w.b_cycle >= first_read) break;
+    bool certain = true;
+    for (size_t j = n + 1; j < ls.writes.size(); j++)
+      if (ls.writes[j].bucket != w.bucket && ls.writes[j].accept <= w.b_cycle) certain = false;
+    if (!certain) break;
+    n++;
+  }
+  if (n == 0) {
+    // several writes of different buckets overlap in time: keep every outcome once all are done
+    bool all_done = !ls.writes.empty();
+    uint64_t last_b = 0;
+    for (auto& w : ls.writes) {
+      if (w.b_cycle == NEVER) all_done = false;
+      else last_b = std::max(last_b, w.b_cycle);
+    }
+    if (!all_done || first_read <= last_b) return;
+    ls.base = possible(ls, NEVER, NEVER);
+    ls.writes.clear();
+    return;
+  }
+  for (auto& v : ls.base)
+    for (size_t k = 0; k < n; k++) v = apply_write(v, ls.writes[k].w);
+  std::sort(ls.base.begin(), ls.base.end());
+  ls.base.erase(std::unique(ls.base.begin(), ls.base.end()), ls.base.end());
+  ls.writes.erase(ls.writes.begin(), ls.writes.begin() + long(n));
+}
+
+bool RefModel::in_err_window(const LineState& ls, const Txn& t) const {
+  for (auto& w : ls.err_windows)
+    if (t.accept_cycle <= w.second && t.done_cycle >= w.first) return true;
+  return false;
+}
+
+void RefModel::on_reset() {
+  lines_.clear();
+  touched_.clear();
+  order_[0].clear();
+  order_[1].clear();
+  dn_read_line_.clear();
+  dn_write_line_.clear();
+  salts_.reset();
+  rekey_pending_ = false;
+  rekeyed_ = false;
+  wb_error_seen_ = false;
+  legal_by_domain_.assign(size_t(h_.cfg.domains), 0);
+  erroneous_by_domain_.assign(size_t(h_.cfg.domains), 0);
+  reset_domains();
+}
+
+void RefModel::on_up_accept(const Txn& t) {
+  order_[t.write][t.id & 0xF].push_back(t.serial);
+  if (!t.legal(h_.cfg)) {
+    if (t.domain < h_.cfg.domains) erroneous_by_domain_[t.domain]++;
+    return;
+  }
+  legal_by_domain_[t.domain]++;
+  out_by_domain_[t.domain]++;
+  mask_union_[t.domain] |= mask_[t.domain];
+  cap_bound_[t.domain] = std::max(cap_bound_[t.domain], cap_[t.domain]);
+  uint64_t line = line_of(t.addr);
+  touched_.insert(line);
+  LineState& ls = line_state(line);
+  if (t.write) {
+    PendingWrite w;
+    w.serial = t.serial;
+    w.bucket = t.id & 0xF;
+    w.w = write_bytes(t);
+    w.accept = t.accept_cycle;
+    ls.writes.push_back(w);
+    ls.written = true;
+    ls.last_write_accept = t.accept_cycle;
+  } else {
+    ls.reads.push_back({t.serial, t.accept_cycle});
+  }
+}
+
+void RefModel::on_up_done(const Txn& t) {
+  char buf[600];
+
+  // order within the bucket
+  auto& q = order_[t.write][t.id & 0xF];
+  if (q.empty() || q.front() != t.serial) {
+    snprintf(buf, sizeof buf, "order: %s responded ahead of serial %llu of its bucket %u", where(t).c_str(),
+             q.empty() ? 0ull : (unsigned long long)q.front(), t.id & 0xF);
+    h_.fail(buf);
+    auto it = std::find(q.begin(), q.end(), t.serial);
+    if (it != q.end()) q.erase(it);
+  } else {
+    q.pop_front();
+  }
+
+  // illegal requests
+  if (!t.legal(h_.cfg)) {
+    if (t.write) {
+      if (t.resp.size() != 1 || t.resp[0] != RESP_SLVERR) {
+        snprintf(buf, sizeof buf, "erroneous %s: BRESP %u, expected SLVERR", where(t).c_str(), t.resp[0]);
+        h_.fail(buf);
+      }
+      return;
+    }
+    if (t.rdata.size() != size_t(t.len) + 1) {
+      snprintf(buf, sizeof buf, "erroneous %s: %zu beats, expected %d", where(t).c_str(), t.rdata.size(), t.len + 1);
+      h_.fail(buf);
+    }
+    for (size_t k = 0; k < t.rdata.size(); k++) {
+      bool zero = true;
+      for (auto b : t.rdata[k])
+        if (b) zero = false;
+      if (t.resp[k] != RESP_SLVERR || !zero) {
+        snprintf(buf, sizeof buf, "erroneous %s: beat %zu RRESP %u data %s, expected SLVERR and zero", where(t).c_str(),
+                 k, t.resp[k], zero ? "zero" : "non-zero");
+        h_.fail(buf);
+      }
+    }
+    return;
+  }
+
+  out_by_domain_[t.domain]--;
+  uint64_t line = line_of(t.addr);
+  LineState& ls = line_state(line);
+  bool err_ok = in_err_window(ls, t);
+
+  if (t.write) {
+    auto it = std::find_if(ls.writes.begin(), ls.writes.end(), [&](const PendingWrite& w) { return w.serial == t.serial; });
+    uint8_t resp = t.resp.empty() ? 0xFF : t.resp[0];
+    if (resp == RESP_OKAY) {
+      if (it != ls.writes.end()) it->b_cycle = t.done_cycle;
+    } else {
+      if (!(resp == RESP_SLVERR && err_ok)) {
+        snprintf(buf, sizeof buf, "%s: BRESP %u, expected OKAY", where(t).c_str(), resp);
+        h_.fail(buf);
+      }
+      if (it != ls.writes.end()) ls.writes.erase(it);
+    }
+    try_collapse(line, ls);
+    return;
+  }
+
+  // read: beats, response codes, data
+  auto rit = std::find_if(ls.reads.begin(), ls.reads.end(), [&](const OutRead& r) { return r.serial == t.serial; });
+  if (rit != ls.reads.end()) ls.reads.erase(rit);
+  auto halves = beat_halves(t);
+  if (t.rdata.size() != halves.size()) {
+    snprintf(buf, sizeof buf, "%s: %zu beats, expected %zu", where(t).c_str(), t.rdata.size(), halves.size());
+    h_.fail(buf);
+    try_collapse(line, ls);
+    return;
+  }
+  bool any_err = false;
+  for (size_t k = 0; k < t.resp.size(); k++) {
+    if (t.resp[k] == RESP_OKAY) continue;
+    any_err = true;
+    if (!(t.resp[k] == RESP_SLVERR && err_ok)) {
+      snprintf(buf, sizeof buf, "%s: beat %zu RRESP %u, expected OKAY", where(t).c_str(), k, t.resp[k]);
+      h_.fail(buf);
+    }
+  }
+  if (!any_err && !ls.unknown) {
+    auto cands = possible(ls, t.accept_cycle, t.first_cycle);
+    if (cands.empty()) {
+      unchecked_++;
+      try_collapse(line, ls);
+      return;
+    }
+    std::vector<Line> match;
+    for (auto& v : cands) {
+      bool ok = true;
+      for (size_t k = 0; k < halves.size() && ok; k++)
+        if (std::memcmp(t.rdata[k].data(), &v[size_t(halves[k]) * 32], 32) != 0) ok = false;
+      if (ok) match.push_back(v);
+    }
+    reads_checked_++;
+    if (cands.size() > 1) reads_with_choice_++;
+    if (match.empty()) {
+      std::set<int> buckets;
+      for (auto& w : ls.writes) buckets.insert(w.bucket);
+      snprintf(buf, sizeof buf, "%s: read data differs from the model (%zu allowed values from %zu base values, %zu pending writes of %zu buckets, %zu reads)\n  beat 0 seen     %s\n  beat 0 expected %s",
+               where(t).c_str(), cands.size(), ls.base.size(), ls.writes.size(), buckets.size(), ls.reads.size(), hex_beat(t.rdata[0]).c_str(),
+               cands.empty() ? "-" : hex_half(cands[0], halves[0]).c_str());
+      h_.fail(buf);
+    } else if (ls.writes.empty() && ls.base.size() > 1) {
+      ls.base = match;
+    }
+  }
+  try_collapse(line, ls);
+}
+
+void RefModel::on_dn_read_done(uint8_t id, uint64_t line, const Line& data, uint8_t resp) {
+  (void)data;
+  auto it = dn_read_line_.find(id);
+  uint64_t from = it != dn_read_line_.end() ? it->second : 0;
+  if (resp != RESP_OKAY) {
+    LineState& ls = line_state(line);
+    ls.err_windows.push_back({from, h_.cycle() + 4000});
+  }
+}
+
+void RefModel::on_dn_aw(uint8_t id, uint64_t addr, uint8_t len, uint8_t size, uint8_t burst) {
+  (void)len;
+  (void)size;
+  (void)burst;
+  dn_write_line_[id] = line_of(addr);
+}
+
+void RefModel::on_dn_write(uint8_t id, uint64_t line, const Line& data, bool full) {
+  (void)id;
+  (void)full;
+  char buf[600];
+  if (!touched_.count(line)) {
+    snprintf(buf, sizeof buf, "writeback of line %011llx that no request touched since reset", (unsigned long long)line);
+    h_.fail(buf);
+    return;
+  }
+  LineState& ls = line_state(line);
+  if (!ls.written) {
+    snprintf(buf, sizeof buf, "writeback of line %011llx with no write since its last writeback (clean line)",
+             (unsigned long long)line);
+    h_.fail(buf);
+  }
+  if (!ls.unknown) {
+    auto cands = possible(ls, h_.cycle(), h_.cycle() + 1);
+    bool ok = cands.empty();
+    if (ok) unchecked_++;
+    for (auto& v : cands)
+      if (v == data) ok = true;
+    writebacks_checked_++;
+    if (!ok) {
+      snprintf(buf, sizeof buf,
+               "writeback of line %011llx: data differs from the model (%zu allowed values)\n  half 0 seen     %s\n  half 0 expected %s\n  half 1 seen     %s\n  half 1 expected %s",
+               (unsigned long long)line, cands.size(), hex_half(data, 0).c_str(),
+               cands.empty() ? "-" : hex_half(cands[0], 0).c_str(), hex_half(data, 1).c_str(),
+               cands.empty() ? "-" : hex_half(cands[0], 1).c_str());
+      h_.fail(buf);
+    }
+  }
+  ls.written = !ls.writes.empty();
+  ls.last_writeback = h_.cycle();
+  ls.wb_in_flight++;
+}
+
+void RefModel::on_dn_b(uint8_t id, uint64_t line, uint8_t resp) {
+  (void)id;
+  LineState& ls = line_state(line);
+  ls.wb_in_flight--;
+  if (resp == RESP_OKAY) return;
+  if (!wb_error_seen_) {
+    wb_error_seen_ = true;
+    wb_error_addr_ = line << 6;
+  }
+  // the line's data is lost: memory keeps its old value
+  if (ls.writes.empty() && ls.reads.empty() && ls.wb_in_flight == 0) {
+    ls.base.assign(1, h_.dram.peek(line));
+    ls.unknown = false;
+  } else {
+    ls.unknown = true;
+  }
+}
+
+void RefModel::on_trng(uint32_t word) {
+  salts_.push_word(word);
+  if (!salts_.loaded()) {
+    salts_.load_initial();
+  } else if (rekey_pending_ && salts_.load_rekey()) {
+    rekey_pending_ = false;
+    rekeyed_ = true;
+  }
+}
+
+void RefModel::on_apb(uint32_t addr, bool write, uint32_t wdata, uint32_t rdata, bool slverr) {
+  (void)rdata;
+  if (write && !slverr && addr == reg::CMD && (wdata & 1)) rekey_pending_ = true;
+  if (write && !slverr && addr == reg::IRQ_STATUS && (wdata & 2)) wb_error_seen_ = false;
+  if (write && !slverr && addr >= 0x100 && addr < uint32_t(0x100 + 0x20 * h_.cfg.domains)) {
+    size_t d = (addr - 0x100) / 0x20;
+    uint32_t off = (addr - 0x100) % 0x20;
+    if (off == reg::WAY_MASK) {
+      mask_[d] = wdata & (h_.cfg.ways >= 32 ? 0xFFFFFFFFu : (1u << h_.cfg.ways) - 1);
+      if (out_by_domain_[d] > 0) mask_union_[d] |= mask_[d];
+    } else if (off == reg::OCC_CAP) {
+      cap_[d] = wdata;
+      if (out_by_domain_[d] > 0) cap_bound_[d] = std::max(cap_bound_[d], cap_[d]);
+    }
+  }
+  if (!write && !slverr && addr == reg::STATUS && salts_.previous_valid() && !(rdata & 4) && !(rdata & 2))
+    salts_.end_walk();
+}
+
+int RefModel::scan_arrays(bool quiet) {
+  char buf[300];
+  if (!h_.backdoor.available()) return 1;
+  if (!salts_.loaded()) {
+    h_.fail("scan: salts not drawn yet");
+    return 1;
+  }
+  int R = h_.cfg.r, S = h_.cfg.sets;
+
+  // row layout: the specification names the row types but not their field order, so the
+  // first scan with valid lines takes the one order under which every line restores to a
+  // requested line
+  auto count_bad = [&](int& valid) {
+    int bad = 0;
+    valid = 0;
+    std::unordered_set<uint64_t> seen;
+    for (int b = 0; b < R; b++)
+      for (int s = 0; s < S; s++) {
+        auto ws = h_.backdoor.ways(b, s);
+        for (auto& w : ws) {
+          if (!w.valid) continue;
+          valid++;
+          const SaltSet& ss = salts_.salts(unsigned(w.epoch));
+          if (ss.bank.empty() || w.owner >= h_.cfg.domains) {
+            bad++;
+            continue;
+          }
+          uint64_t l = restore_line(unsigned(b), uint32_t(s), w.tag, ss, geo_);
+          if (!touched_.count(l) || !seen.insert(l).second) bad++;
+        }
+      }
+    return bad;
+  };
+  if (!layout_fixed_) {
+    int best = -1, best_valid = 0, ties = 0;
+    for (int lay = 0; lay < 36; lay++) {
+      h_.backdoor.layout.tag_order = lay / 6;
+      h_.backdoor.layout.state_order = lay % 6;
+      int valid;
+      int bad = count_bad(valid);
+      if (h_.opt.verbose) fprintf(stderr, "scan: layout %s: %d valid, %d inconsistent\n", h_.backdoor.layout.describe().c_str(), valid, bad);
+      if (bad == 0 && valid > 0) {
+        if (valid > best_valid) {
+          best = lay;
+          best_valid = valid;
+          ties = 1;
+        } else if (valid == best_valid) {
+          ties++;
+        }
+      }
+    }
+    if (best >= 0) {
+      h_.backdoor.layout.tag_order = best / 6;
+      h_.backdoor.layout.state_order = best % 6;
+      layout_fixed_ = best_valid >= 8;
+      if (!quiet)
+        fprintf(stderr, "scan: row layout %s (%d valid lines%s)\n", h_.backdoor.layout.describe().c_str(), best_valid,
+                ties > 1 ? ", other orders fit as well" : "");
+    } else {
+      h_.backdoor.layout = RowLayout();
+    }
+  }
+
+  int bad = 0;
+  placed_.clear();
+  std::unordered_map<uint64_t, std::pair<int, int>> seen;
+  occ_.assign(size_t(h_.cfg.domains), 0);
+  for (int b = 0; b < R; b++)
+    for (int s = 0; s < S; s++) {
+      auto ws = h_.backdoor.ways(b, s);
+      for (int w = 0; w < int(ws.size()); w++) {
+        const WayInfo& wi = ws[size_t(w)];
+        if (!wi.valid) continue;
+        if (wi.owner >= h_.cfg.domains) {
+          snprintf(buf, sizeof buf, "scan: bank %d set %d way %d owner %d not below DOMAINS", b, s, w, wi.owner);
+          h_.fail(buf);
+          bad++;
+          continue;
+        }
+        occ_[size_t(wi.owner)]++;
+        // a line moved by a re-key keeps its owner but is placed by the probing domain's
+        // fill, so after a re-key any domain's masks may hold it
+        uint32_t allowed = mask_union_[size_t(wi.owner)];
+        if (rekeyed_)
+          for (auto m : mask_union_) allowed |= m;
+        if (!((allowed >> w) & 1)) {
+          snprintf(buf, sizeof buf, "scan: bank %d set %d way %d owned by domain %d, outside every WAY_MASK it had (%x)", b,
+                   s, w, wi.owner, mask_union_[size_t(wi.owner)]);
+          h_.fail(buf);
+          bad++;
+        }
+        const SaltSet& ss = salts_.salts(unsigned(wi.epoch));
+        if (ss.bank.empty() || (wi.epoch != int(salts_.epoch()) && !salts_.previous_valid())) {
+          snprintf(buf, sizeof buf, "scan: bank %d set %d way %d in epoch %d, which has no salts", b, s, w, wi.epoch);
+          h_.fail(buf);
+          bad++;
+          continue;
+        }
+        uint64_t l = restore_line(unsigned(b), uint32_t(s), wi.tag, ss, geo_);
+        if (candidate_set(l, unsigned(b), ss, geo_) != uint32_t(s)) {
+          snprintf(buf, sizeof buf, "scan: line %011llx not at its candidate set in bank %d", (unsigned long long)l, b);
+          h_.fail(buf);
+          bad++;
+        }
+        if (!touched_.count(l)) {
+          snprintf(buf, sizeof buf, "scan: bank %d set %d way %d holds line %011llx (epoch %d), never requested", b, s, w,
+                   (unsigned long long)l, wi.epoch);
+          h_.fail(buf);
+          bad++;
+        }
+        placed_.push_back({b, s, w, l});
+        auto ins = seen.insert({l, {b, s}});
+        if (!ins.second) {
+          snprintf(buf, sizeof buf, "scan: line %011llx twice, bank %d set %d and bank %d set %d", (unsigned long long)l,
+                   ins.first->second.first, ins.first->second.second, b, s);
+          h_.fail(buf);
+          bad++;
+        }
+      }
+    }
+  for (int d = 0; d < h_.cfg.domains && !rekeyed_; d++)
+    if (uint32_t(occ_[size_t(d)]) > cap_bound_[size_t(d)]) {
+      snprintf(buf, sizeof buf, "scan: domain %d owns %d lines, above every OCC_CAP it had (%u)", d, occ_[size_t(d)],
+               cap_bound_[size_t(d)]);
+      h_.fail(buf);
+      bad++;
+    }
+  if (!quiet && h_.opt.verbose) fprintf(stderr, "scan: %zu valid lines\n", seen.size());
+  return bad;
+}
+
+bool RefModel::locate(uint64_t line, int& bank, int& set, int& way) {
+  if (!h_.backdoor.available() || !salts_.loaded()) return false;
+  for (unsigned e = 0; e < 2; e++) {
+    const SaltSet& ss = salts_.salts(e);
+    if (ss.bank.empty()) continue;
+    for (int b = 0; b < h_.cfg.r; b++) {
+      uint32_t s = candidate_set(line, unsigned(b), ss, geo_);
+      auto ws = h_.backdoor.ways(b, int(s));
+      for (int w = 0; w < int(ws.size()); w++)
+        if (ws[size_t(w)].valid && ws[size_t(w)].epoch == int(e) && ws[size_t(w)].tag == geo_.tag_of(line)) {
+          bank = b;
+          set = int(s);
+          way = w;
+          return true;
+        }
+    }
+  }
+  return false;
+}
+
+int RefModel::check_data() {
+  char buf[400];
+  int rows = h_.backdoor.data_rows();
+  int R = h_.cfg.r, S = h_.cfg.sets, W = h_.cfg.ways;
+  if (rows != R * S * W) {
+    h_.fail("data array u_dp.u_data_ram not found or of the wrong size");
+    return 1;
+  }
+  // the row order of the data array is not specified: take the slot numbering under which
+  // the cached lines match the model
+  auto slot = [&](int f, const Placed& p) {
+    switch (f) {
+      case 0: return (p.bank * S + p.set) * W + p.way;
+      case 1: return (p.set * R + p.bank) * W + p.way;
+      case 2: return (p.way * R + p.bank) * S + p.set;
+      case 3: return (p.bank * W + p.way) * S + p.set;
+      case 4: return (p.set * W + p.way) * R + p.bank;
+      default: return (p.way * S + p.set) * R + p.bank;
+    }
+  };
+  std::vector<const Placed*> known_lines;
+  for (auto& p : placed_)
+    if (known(p.line)) known_lines.push_back(&p);
+  if (known_lines.empty()) return 0;
+  auto mismatches = [&](int f, bool report) {
+    int n = 0;
+    for (auto* p : known_lines) {
+      Line d;
+      h_.backdoor.data_row(slot(f, *p), d);
+      Line v = line_state(p->line).base.front();
+      if (d != v) {
+        n++;
+        if (report && n <= 5) {
+          snprintf(buf, sizeof buf, "data array: line %011llx at bank %d set %d way %d holds data that differs from the model",
+                   (unsigned long long)p->line, p->bank, p->set, p->way);
+          h_.fail(buf);
+        }
+      }
+    }
+    return n;
+  };
+  if (slot_formula_ < 0) {
+    int best = 0, best_n = INT32_MAX;
+    for (int f = 0; f < 6; f++) {
+      int n = mismatches(f, false);
+      if (h_.opt.verbose) fprintf(stderr, "data array: slot order %d leaves %d of %zu lines differing\n", f, n, known_lines.size());
+      if (n < best_n) {
+        best_n = n;
+        best = f;
+      }
+    }
+    slot_formula_ = best;
+  }
+  int n = mismatches(slot_formula_, true);
+  if (n) {
+    snprintf(buf, sizeof buf, "data array: %d of %zu cached lines differ from the model", n, known_lines.size());
+    h_.fail(buf);
+  }
+  return n;
+}
+
+int RefModel::final_check() {
+  int before = h_.errors();
+  scan_arrays();
+  check_data();
+  char buf[200];
+  for (int d = 0; d < h_.cfg.domains; d++) {
+    uint32_t occ = h_.apb_rd(reg::dom(d, reg::OCCUPANCY));
+    uint32_t inuse = h_.apb_rd(reg::dom(d, reg::MSHR_IN_USE));
+    if (occ != uint32_t(occ_[size_t(d)])) {
+      snprintf(buf, sizeof buf, "OCCUPANCY[%d] reads %u, the arrays hold %d lines of that owner", d, occ, occ_[size_t(d)]);
+      h_.fail(buf);
+    }
+    // every legal request counts once as a hit or a miss; whether erroneous requests of a
+    // valid domain count is not specified, so they may or may not
+    uint64_t hits = h_.apb_rd(reg::dom(d, reg::HIT_COUNT));
+    uint64_t misses = h_.apb_rd(reg::dom(d, reg::MISS_COUNT));
+    uint64_t lo = legal_by_domain_[size_t(d)] & 0xFFFFFFFFull;
+    uint64_t hi = lo + erroneous_by_domain_[size_t(d)];
+    if ((lo >> 32) == 0 && hi < (1ull << 32) && (hits + misses < lo || hits + misses > hi)) {
+      snprintf(buf, sizeof buf, "HIT_COUNT[%d] + MISS_COUNT[%d] = %llu, the domain had %llu legal and %llu erroneous requests",
+               d, d, (unsigned long long)(hits + misses), (unsigned long long)lo,
+               (unsigned long long)erroneous_by_domain_[size_t(d)]);
+      h_.fail(buf);
+    }
+    if (inuse != 0) {
+      snprintf(buf, sizeof buf, "MSHR_IN_USE[%d] reads %u with no traffic", d, inuse);
+      h_.fail(buf);
+    }
+  }
+  return h_.errors() - before;
+}
+
+}  // namespace cht

@@ -1,0 +1,59 @@
+#pragma once
+
+#include <unordered_map>
+#include <vector>
+
+#include "bench.h"
+
+namespace cht {
+
+struct TrafficKnobs {
+  int total = 1000;          // transactions to issue
+  int pool_lines = 4096;     // distinct lines
+  uint64_t pool_base = 0x40000;
+  uint64_t pool_span = 1ull << 22;  // lines are drawn from [base, base + span)
+  int hot_lines = 64;        // part of the pool that takes hot_frac of the accesses
+  double hot_frac = 0.3;
+  double p_write = 0.4;
+  double p_full = 0.4;       // of writes: whole line, every strobe
+  double p_narrow = 0.2;     // one beat, any size
+  double p_wrap = 0.2;       // of two-beat requests
+  double p_illegal = 0.0;
+  double p_lock = 0.02;
+  double p_other_domain = 0.1;  // request uses a random domain instead of the requester's
+  int scan_every = 0;        // drain and scan the arrays every n completions (0: never)
+};
+
+// Random traffic over the harness's requesters. Same-line requests of different ID buckets
+// are kept apart for writes (a line has writes outstanding from one bucket at most); reads
+// may race with writes, and the model checks them against every order the spec allows.
+class Traffic {
+ public:
+  Traffic(Bench& b, const TrafficKnobs& k);
+  // issue until total is reached and everything completed; returns false on a stall
+  bool run(uint64_t limit_cycles = 20'000'000);
+  // issue as many as the requesters take, one cycle
+  void step();
+  int issued() const { return issued_; }
+  int completed() const { return completed_; }
+  void stop() { stopped_ = true; }
+  void forget_outstanding();  // after a reset
+  std::vector<uint64_t> pool;
+
+ private:
+  struct LineUse {
+    int reads = 0;
+    int writes = 0;
+    int bucket = -1;
+  };
+  void issue_one(Requester& r);
+  uint64_t pick_line();
+  Bench& b_;
+  TrafficKnobs k_;
+  std::unordered_map<uint64_t, LineUse> use_;
+  int issued_ = 0, completed_ = 0, since_scan_ = 0;
+  bool stopped_ = false;
+  uint64_t epoch_ = 0;  // bumped on reset so stale callbacks are ignored
+};
+
+}  // namespace cht
