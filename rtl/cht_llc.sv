@@ -143,10 +143,10 @@ module cht_llc
   index_t                              walk_set;
   logic                                walk_issue;
 
-  // admission
-  logic                                new_valid;
-  req_t                                new_req;
-  logic                                new_issue;
+  // admission, visible to the testbench for the admission-wait measurement
+  logic                                new_valid  /* verilator public_flat_rd */;
+  req_t                                new_req  /* verilator public_flat_rd */;
+  logic                                new_issue  /* verilator public_flat_rd */;
 
   // mshr ops
   logic                                fill_valid;

@@ -896,10 +896,14 @@ CHT_TEST(dom_wrr_weights) {
         h.tick();
       }
       uint64_t a0 = na, b0 = nb;
+      int starved = 0;
       for (int i = 0; i < window; i++) {
         feed();
         h.tick();
+        // both masters keep requests waiting behind the channel, so neither domain runs dry
+        if (ra.queued() == 0 || rb.queued() == 0) starved++;
       }
+      if (starved) h.fail(fmt("weights %u:%u: a master ran out of queued requests in %d cycles", p.wa, p.wb, starved));
       double da = double(na - a0), db = double(nb - b0);
       double target = double(p.wa) / double(p.wb);
       double ratio = db > 0 ? da / db : 1e9;
