@@ -198,29 +198,78 @@ nothing. A read of an unmapped offset returns zero. A write is cut to the field'
 judged on the cut value. When an event sets an IRQ_STATUS bit in the cycle software clears it, the bit stays set. The
 salts cannot be read.
 
-==================== ======= ====== ====================================================================
-Offset               Name    Access Fields
-==================== ======= ====== ====================================================================
-0x000                ID      RO     ``32'h4348_4C01``
-0x004                CONFIG  RO     [3:0] log2(R), [8:4] WAYS, [15:9] MSHRS, [19:16] DOMAINS,
-                                    [23:20] INDEX_BITS - 6, [31:24] capacity in 64 KiB units
-0x008                STATUS  RO     [0] INIT_DONE, [1] REKEY_BUSY, [2] WALKING, [3] EPOCH
-0x00C                CMD     WO     [0] REKEY. Refused while REKEY_BUSY or before INIT_DONE.
-                                    Reads return zero.
-0x010                IRQ_STATUS RW1C [0] REKEY_DONE, [1] WB_ERROR
-0x014                IRQ_ENABLE RW  [1:0]
-0x018                WB_ERR_ADDR_LO RO byte address [31:0] of the captured failed writeback
-0x01C                WB_ERR_ADDR_HI RO [15:0] byte address [47:32]
-0x100 + 0x20 d       WAY_MASK RW    [WAYS-1:0], reset all ones
-0x104 + 0x20 d       OCC_CAP  RW    lines, reset ``R * SETS * WAYS``
-0x108 + 0x20 d       MSHR_QUOTA RW  entries, reset ``MSHRS / DOMAINS``; refused if the quotas would sum
-                                    above ``MSHRS``
-0x10C + 0x20 d       WEIGHT   RW    [3:0], reset 1, 0 acts as 1
-0x110 + 0x20 d       OCCUPANCY RO   lines owned by domain d
-0x114 + 0x20 d       HIT_COUNT RO   requests of domain d that hit, wrapping
-0x118 + 0x20 d       MISS_COUNT RO  requests of domain d that missed, wrapping
-0x11C + 0x20 d       MSHR_IN_USE RO entries held by domain d
-==================== ======= ====== ====================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - ``32'h4348_4C01``
+   * - 0x004
+     - CONFIG
+     - RO
+     - [3:0] log2(R), [8:4] WAYS, [15:9] MSHRS, [19:16] DOMAINS, [23:20] INDEX_BITS - 6, [31:24] capacity in 64 KiB units
+   * - 0x008
+     - STATUS
+     - RO
+     - [0] INIT_DONE, [1] REKEY_BUSY, [2] WALKING, [3] EPOCH
+   * - 0x00C
+     - CMD
+     - WO
+     - [0] REKEY. Refused while REKEY_BUSY or before INIT_DONE. Reads return zero.
+   * - 0x010
+     - IRQ_STATUS
+     - RW1C
+     - [0] REKEY_DONE, [1] WB_ERROR
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - [1:0]
+   * - 0x018
+     - WB_ERR_ADDR_LO
+     - RO
+     - byte address [31:0] of the captured failed writeback
+   * - 0x01C
+     - WB_ERR_ADDR_HI
+     - RO
+     - [15:0] byte address [47:32]
+   * - 0x100 + 0x20 d
+     - WAY_MASK
+     - RW
+     - [WAYS-1:0], reset all ones
+   * - 0x104 + 0x20 d
+     - OCC_CAP
+     - RW
+     - lines, reset ``R * SETS * WAYS``
+   * - 0x108 + 0x20 d
+     - MSHR_QUOTA
+     - RW
+     - entries, reset ``MSHRS / DOMAINS``; refused if the quotas would sum above ``MSHRS``
+   * - 0x10C + 0x20 d
+     - WEIGHT
+     - RW
+     - [3:0], reset 1, 0 acts as 1
+   * - 0x110 + 0x20 d
+     - OCCUPANCY
+     - RO
+     - lines owned by domain d
+   * - 0x114 + 0x20 d
+     - HIT_COUNT
+     - RO
+     - requests of domain d that hit, wrapping
+   * - 0x118 + 0x20 d
+     - MISS_COUNT
+     - RO
+     - requests of domain d that missed, wrapping
+   * - 0x11C + 0x20 d
+     - MSHR_IN_USE
+     - RO
+     - entries held by domain d
 
 Per-domain registers exist for ``d < DOMAINS``. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
 Configuration written under traffic applies to requests decided after the write. Lowering a quota below the entries in

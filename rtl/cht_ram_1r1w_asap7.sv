@@ -12,8 +12,8 @@ module cht_ram_1r1w_asap7 #(
   input  logic [WIDTH-1:0]     i_wdata
 );
 
-  // arrays of 4,096 bits or less stay in flops
-  if (DEPTH * WIDTH <= 4096) begin : g_flops
+  // small arrays stay in flops, larger ones go to macros to keep the cell count down
+  if (DEPTH * WIDTH <= 1024) begin : g_flops
     logic [WIDTH-1:0] mem_r   [DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
@@ -28,8 +28,8 @@ module cht_ram_1r1w_asap7 #(
 
     assign o_rdata = rdata_r;
   end else begin : g_macros
-    // 32-row macros for shallow arrays, 128-row macros otherwise, 64 bits a tile
-    localparam int unsigned TILE_ROWS = (DEPTH <= 32) ? 32 : 128;
+    // the shallowest macro that holds the depth
+    localparam int unsigned TILE_ROWS = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
     localparam int unsigned TILE_BITS = (DEPTH <= 32) ? 46 : 64;
     localparam int unsigned TILE_ADDR_BITS = $clog2(TILE_ROWS);
     localparam int unsigned ROW_TILES = (DEPTH + TILE_ROWS - 1) / TILE_ROWS;
@@ -69,6 +69,18 @@ module cht_ram_1r1w_asap7 #(
       for (genvar c = 0; c < COL_TILES; c++) begin : g_col
         if (TILE_ROWS == 32) begin : g_32
           fakeregfile_32x46 u_macro (
+            .rclk      (i_clk),
+            .wclk      (i_clk),
+            .ren_in    (i_re && (rsel == SEL_BITS'(r))),
+            .raddr_in  (rrow),
+            .rdata_out (rdata_tile[r][c*TILE_BITS+:TILE_BITS]),
+            .wen_in    (i_we && (wsel == SEL_BITS'(r))),
+            .waddr_in  (wrow),
+            .wdata_in  (wdata_pad[c*TILE_BITS+:TILE_BITS]),
+            .wmask_in  ({TILE_BITS{1'b1}})
+          );
+        end else if (TILE_ROWS == 64) begin : g_64
+          fakeregfile_64x64 u_macro (
             .rclk      (i_clk),
             .wclk      (i_clk),
             .ren_in    (i_re && (rsel == SEL_BITS'(r))),

@@ -9,10 +9,10 @@ export SDC_FILE = $(CHT_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL ?= 0
+export SYNTH_HIERARCHICAL ?= 1
 export ADDER_MAP_FILE :=
 
-CHT_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_128x64
+CHT_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(CHT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(CHT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 

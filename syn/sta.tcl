@@ -2,7 +2,7 @@ set platform $::env(FLOW_HOME)/platforms/asap7
 foreach lib [glob $platform/lib/NLDM/*_RVT_SS_nldm*.lib*] {
   read_liberty $lib
 }
-foreach macro {fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_128x64} {
+foreach macro {fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64} {
   read_liberty $platform/lib/NLDM/$macro.lib
 }
 read_verilog $::env(CHT_NETLIST)

@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan was reviewed twice before design work, each time by reviewers who had no part in it and worked concrete cases
+through it. The protocol models then checked the ordering and replay rules. Each fault found is listed below with its
+fix and the tests that cover it. Test names are those of ``make test`` (``Vtb --list``), unit benches are named by
+their folder under ``dv/unit``, and the protocol models are described in :doc:`protocol_models`.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 28 28 20
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - data corruption
+     - An op issued one cycle after a FILL reads the tag row before the FILL writes it, so it misses the new line, hits the victim's stale tag, or erases the first of two FILLs to one set.
+     - Every op sees the tag and state writes of every op ahead of it: stage-5 row bypass, stage-6 state bypass, and no issue in the cycle the FILL writes its tag row. An entry takes no targets once its FILL has issued.
+     - ``fill_same_set_back_to_back``, ``unit/tag`` (back-to-back FILLs, hit and miss one cycle behind), pipeline model
+   * - DR-2
+     - data corruption
+     - A read-merge-write lands after a later op to the same line has read it, so the second write, a read or a victim read misses its bytes.
+     - Array commands execute in decision order, and a read-merge-write holds every later command until its write has landed.
+     - ``partial_write_halves``, ``rekey_walk_queued_write``, ``unit/dp``, pipeline model
+   * - DR-3
+     - data corruption
+     - Two writebacks of one line race in memory, or a non-allocating write bypasses the writeback check of a later read.
+     - Every downstream write leaves through the writeback buffer. Entries wait for a same-line writeback's B before reading or installing, and a writeback waits for an older one's B.
+     - ``evict_fullwrite_evict_ooo``, ``evict_full_write``, ``nonalloc_write_read``, ``nonalloc_write_then_read``, message model
+   * - DR-4
+     - protocol violation
+     - Same ID from two domains, or an erroneous request behind a same-ID miss, answers out of order.
+     - The port holds a request whose direction and ``ID[3:0]`` match a request queued for another domain. Errors take an order ticket like any request.
+     - ``same_id_domains``, ``same_id_miss_then_hit_domains``, ``error_behind_same_id_miss``, ``illegal``
+   * - DR-5
+     - hang
+     - Requests of one ID waiting on each other never wake, or wake in the wrong order.
+     - Order tickets per direction and ``ID[3:0]``, so a request waits only for older ones.
+     - ``one_id_miss_hits_misses``, ``id_order``, ``unit/mshr``, message model
+   * - DR-6
+     - requirement missed (latency)
+     - A same-ID hit that waits for the one ahead replays and misses the 9-cycle read-hit latency.
+     - A hit that is due responds at once. A hit behind an older held request is performed at its decision and only its response waits.
+     - ``perf_latency``, ``perf_rbusy``
+   * - DR-7
+     - data corruption
+     - During a walk, two misses to one old-epoch line probe separately and fill the line twice.
+     - A new-epoch miss during a walk allocates a PROBE line entry that later misses merge into.
+     - ``rekey_two_domain_miss``, message model
+   * - DR-8
+     - data corruption
+     - A miss hashed before the epoch flip installs under stale indices.
+     - Every op hashes at issue, and the flip waits for an empty pipeline.
+     - ``rekey_miss_inflight``, ``rekey_random``
+   * - DR-9
+     - hang or lost request
+     - Quotas summing above MSHRS let an op issue with no free entry.
+     - Admission also takes a global entry. A quota write that would exceed MSHRS is refused. Tokens saturate at zero.
+     - ``quota_rewrite_full_misses``, ``dom_rewrite_under_load``
+   * - DR-10
+     - requirement missed (isolation)
+     - R space held while memory is read lets a thrashing domain block another's hits.
+     - Read space is reserved at issue and released at a miss. Targets reserve space only when served.
+     - ``perf_isolation``
+   * - DR-11
+     - minor
+     - The throughput figure of two slots a miss ignored the FILL's tag-write bubble.
+     - A miss costs three slots, four during a walk.
+     - ``perf_rbusy``, pipeline model
+   * - DR-12
+     - minor
+     - Trials from a partly filled cache bias the priming count low.
+     - Every trial starts from a reset cache with a large quota for the attacker.
+     - ``prprime``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 28 28 20
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-1
+     - hang
+     - A waiting hit replays after its line was evicted and joins the target list behind a younger request that waits for it.
+     - A waiting hit no longer replays (held hits). A request to a line with a WAIT entry waits behind it, so WAIT entries of one line replay in decision order.
+     - ``held_hit_line_evicted_remiss``, ``unit/mshr``, message model
+   * - SR-2
+     - hang
+     - A FILL reserving response space for all its targets deadlocks with same-ID order across two entries.
+     - Targets are served one at a time before the FILL, each reserving one response slot when it is due. The FILL reserves none.
+     - ``crossed_targets_response_space``
+   * - SR-3
+     - data corruption
+     - A dirty old-epoch line moved into a non-allocating entry is dropped.
+     - The entry's dirty bit includes the moved dirty bit, and a dirty FILL_BYPASS writes the whole line back.
+     - ``walk_nonalloc_reads_dirty_old``, message model
+   * - SR-4
+     - data corruption
+     - One WALK invalidates several dirty lines before their addresses reach the writeback check, and the walk can end with restorations pending.
+     - A WALK writes back at most one dirty way. Its line is announced in stage 5, and the walk ends only when no restoration is pending.
+     - ``rekey_random``, ``rekey_walk_queued_write``, message and pipeline models
+   * - SR-5
+     - hang
+     - Write-miss traffic takes every free writeback entry, so the walk never ends.
+     - A WALK that has waited 16 slots issues ahead of FILL and takes the next free writeback entry.
+     - ``walk_progress_under_write_misses``
+
+Protocol models
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 28 28 20
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - PM-1
+     - data corruption
+     - A miss decides while the writeback of its line is still unannounced, and its memory read returns stale data.
+     - The writeback entry is allocated and its restored line announced in stage 5 of the evicting op, matched against entries allocated at the same edge.
+     - ``murphi_restore_pending_nonalloc``, ``murphi_restore_pending_walk``, ``make model`` (as-written variant)
+   * - PM-2
+     - hang
+     - A request merges into an entry in the cycle its FILL issues and is never answered.
+     - The FILL request is withheld while the compare stage holds an op to the entry's line.
+     - ``murphi_fillq_merge_full``, ``murphi_fillq_merge_partial``, ``make model`` (as-written variant)
