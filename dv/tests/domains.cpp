@@ -440,7 +440,7 @@ CHT_TEST(dom_own_rotation) {
     const Geometry& g = b.m.geometry();
     auto rq = per_domain(h, 8);
     const int A = 1;
-    int rounds = 6, checked_rotation = 0, checked_chosen = 0, checked_draws = 0;
+    int rounds = 8, checked_rotation = 0, checked_chosen = 0, checked_draws = 0, not_lowest = 0;
     for (int round = 0; round < rounds && h.errors() == 0; round++) {
       b.start();
       LineMaker lines(b);
@@ -479,7 +479,11 @@ CHT_TEST(dom_own_rotation) {
       std::vector<int> own_bank;
       std::vector<uint32_t> own_set;
       for (int j = 0; j < own_n; j++) {
-        while (std::count(own_bank.begin(), own_bank.end(), peek())) miss(lines.any(), 0);
+        // odd rounds place the two own banks two apart, so a drawn bank between them separates
+        // rotation from other orders (lowest bank first, backward rotation)
+        bool apart = round % 2 == 1 && R >= 4 && j == 1;
+        while (std::count(own_bank.begin(), own_bank.end(), peek()) || (apart && std::abs(peek() - own_bank[0]) < 2))
+          miss(lines.any(), 0);
         uint64_t x = lines.any();
         int bank = miss(x, A);
         int bk, st, wy;
@@ -501,12 +505,17 @@ CHT_TEST(dom_own_rotation) {
 
       // drawn bank without an own line: the next bank in rotation holding one
       if (R >= 2) {
-        while (std::count(own_bank.begin(), own_bank.end(), peek())) miss(lines.any(), 0);
+        bool between = round % 2 == 1 && R >= 4;
+        int lo = *std::min_element(own_bank.begin(), own_bank.end());
+        int hi = *std::max_element(own_bank.begin(), own_bank.end());
+        while (std::count(own_bank.begin(), own_bank.end(), peek()) || (between && !(peek() > lo && peek() < hi)))
+          miss(lines.any(), 0);
         check_drawn();
         int c = peek();
         int expect = -1;
         for (int k = 1; k < R && expect < 0; k++)
           if (std::count(own_bank.begin(), own_bank.end(), (c + k) % R)) expect = (c + k) % R;
+        if (expect != *std::min_element(own_bank.begin(), own_bank.end())) not_lowest++;
         uint64_t y = lines.with_sets(own_sets);
         miss(y, A);
         drawn.clear();
@@ -556,8 +565,9 @@ CHT_TEST(dom_own_rotation) {
         h.fail(fmt("round %d: the arrays hold %d lines of domain %d, cap %d", round, b.m.occupancy_scan(A), A, own_n));
       h.drain();
     }
-    note = fmt("%d rounds: %d rotation cases, %d drawn-bank cases, %d below-cap draws matched the choice LFSR", rounds,
-               checked_rotation, checked_chosen, checked_draws);
+    note = fmt("%d rounds: %d rotation cases (%d where rotation differs from the lowest own bank), %d drawn-bank cases, "
+               "%d below-cap draws matched the choice LFSR",
+               rounds, checked_rotation, not_lowest, checked_chosen, checked_draws);
     return b.finish();
   });
 }
@@ -572,7 +582,7 @@ CHT_TEST(dom_nonalloc) {
     b.start();
     LineMaker lines(b);
     const int Z = h.cfg.domains - 1, C = 1;
-    // layout
+    // a few lines fix the backdoor row layout
     for (int i = 0; i < 12; i++) rq[0]->read_line(lines.any(), uint8_t(i), 0);
     h.drain();
     b.m.scan_arrays();
@@ -800,7 +810,7 @@ CHT_TEST(dom_rewrite_under_load) {
       sum += q;
     }
     if (sum > uint32_t(M)) h.fail(fmt("MSHR quotas sum to %u", sum));
-    // weights back, traffic drains
+    // reset masks and caps, then drain
     for (int d = 0; d < D; d++) {
       write_reg(h, reg::dom(d, reg::WAY_MASK), all_ways(h), "WAY_MASK");
       write_reg(h, reg::dom(d, reg::OCC_CAP), uint32_t(h.cfg.r * h.cfg.sets * W), "OCC_CAP");
