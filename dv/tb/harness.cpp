@@ -181,6 +181,22 @@ void Dram::inject_write_error(uint64_t line, uint8_t resp) { write_err_[line] = 
 
 int Dram::writes_outstanding() const { return int(writes_.size()); }
 
+uint64_t Dram::due_after(bool write, uint8_t id, uint64_t line) {
+  auto& once = write ? write_lat_ : read_lat_;
+  auto it = once.find(line);
+  if (it != once.end()) {
+    int cycles = it->second;
+    once.erase(it);
+    if (cycles >= 0) return uint64_t(cycles);
+  }
+  if (latency) {
+    int cycles = latency(write, id, line);
+    if (cycles >= 0) return uint64_t(cycles);
+  }
+  if (write) return h_.rand_range(uint64_t(knobs.write_lat_min), uint64_t(knobs.write_lat_max));
+  return h_.rand_range(uint64_t(knobs.read_lat_min), uint64_t(knobs.read_lat_max));
+}
+
 bool Dram::line_busy(uint64_t line) const {
   for (auto& r : reads_)
     if (r.line == line) return true;
@@ -260,7 +276,7 @@ void Dram::pre_edge() {
     Read rd;
     rd.id = id;
     rd.line = line;
-    rd.due = now + h_.rand_range(uint64_t(knobs.read_lat_min), uint64_t(knobs.read_lat_max));
+    rd.due = now + due_after(false, id, line);
     rd.data = peek(line);
     auto e = read_err_.find(line);
     if (e != read_err_.end()) {
@@ -306,7 +322,7 @@ void Dram::pre_edge() {
       stats_.write_errors++;
     stats_.writes++;
     wr.ready = true;
-    wr.due = now + h_.rand_range(uint64_t(knobs.write_lat_min), uint64_t(knobs.write_lat_max));
+    wr.due = now + due_after(true, wr.id, wr.line);
   };
   if (w) {
     Beat d = get_beat(t->o_m_wdata);
@@ -664,6 +680,7 @@ Requester& Harness::add_requester(uint8_t id_lo, uint8_t id_hi, uint8_t domain, 
 }
 
 void Harness::fail(const std::string& msg) {
+  if (errors_ == 0) first_error_ = msg;
   errors_++;
   if (errors_ <= 30) fprintf(stderr, "[%llu] ERROR: %s\n", (unsigned long long)cycle_, msg.c_str());
   if (errors_ == 30) fprintf(stderr, "further errors suppressed\n");
@@ -689,6 +706,8 @@ void Harness::drop_all() {
   w_q_.clear();
   rd_by_id_.clear();
   wr_by_id_.clear();
+  unissued_rd_.clear();
+  unissued_wr_.clear();
   ar_v_ = aw_v_ = w_v_ = false;
 }
 
@@ -771,7 +790,10 @@ void Harness::drive_upstream() {
   if (n) rr_ar_ = (rr_ar_ + 1) % n;
 
   // AR
-  if (!ar_v_ && !ar_q_.empty() && urand() < opt.ar_valid) ar_v_ = true;
+  if (!ar_v_ && !ar_q_.empty() && urand() < opt.ar_valid) {
+    ar_v_ = true;
+    ar_q_.front()->valid_cycle = cycle_;
+  }
   if (ar_v_) {
     const Txn& x = *ar_q_.front();
     t->i_s_arvalid = 1;
@@ -791,7 +813,10 @@ void Harness::drive_upstream() {
   }
 
   // AW
-  if (!aw_v_ && !aw_q_.empty() && urand() < opt.aw_valid) aw_v_ = true;
+  if (!aw_v_ && !aw_q_.empty() && urand() < opt.aw_valid) {
+    aw_v_ = true;
+    aw_q_.front()->valid_cycle = cycle_;
+  }
   if (aw_v_) {
     const Txn& x = *aw_q_.front();
     t->i_s_awvalid = 1;
@@ -825,6 +850,15 @@ void Harness::drive_upstream() {
 
 void Harness::complete(std::shared_ptr<Txn> x) {
   up_done_++;
+  if (issue_sampled_ && !x->admitted) {
+    auto& q = (x->write ? unissued_wr_ : unissued_rd_)[x->id];
+    for (auto it = q.begin(); it != q.end(); ++it)
+      if (*it == x) {
+        q.erase(it);
+        break;
+      }
+    done_without_issue_++;
+  }
   last_progress_ = cycle_;
   for (auto* o : observers_) o->on_up_done(*x);
   Requester& r = *requesters_[size_t(x->requester)];
@@ -871,6 +905,9 @@ void Harness::sample_and_edge() {
   bool apb_done = apb_busy_ && t->i_apb_psel && t->i_apb_penable && t->o_apb_pready;
   uint32_t prdata = t->o_apb_prdata;
   bool pslverr = t->o_apb_pslverr;
+  bool issued = false;
+  IssueEvent issue;
+  if (issue_sampled_) issued = read_issue(issue);
   dram.pre_edge();
 
   // edge
@@ -891,6 +928,7 @@ void Harness::sample_and_edge() {
     ar_v_ = false;
     x->accept_cycle = now;
     rd_by_id_[x->id].push_back({x, 0});
+    if (issue_sampled_) unissued_rd_[x->id].push_back(x);
     for (auto* o : observers_) o->on_up_accept(*x);
   }
   if (aw_hs) {
@@ -899,8 +937,15 @@ void Harness::sample_and_edge() {
     aw_v_ = false;
     x->accept_cycle = now;
     wr_by_id_[x->id].push_back({x, 0});
+    if (issue_sampled_) unissued_wr_[x->id].push_back(x);
     for (auto* o : observers_) o->on_up_accept(*x);
   }
+  // a request may issue in the cycle of its own handshake, so handshakes are taken first
+  if (issued) {
+    issue.cycle = now;
+    match_issue(issue);
+  }
+
   if (w_hs) {
     // WREADY stays low until the AW of the beat's write has been accepted
     auto x = w_q_.front().first;
@@ -1096,6 +1141,107 @@ uint32_t Harness::apb_rd(uint32_t addr) {
     fail(buf);
   }
   return v;
+}
+
+// issue probe
+
+namespace {
+std::vector<uint32_t> read_signal(const void* data, int bits) {
+  std::vector<uint32_t> out(size_t((bits + 31) / 32), 0);
+  if (bits <= 8) {
+    out[0] = *static_cast<const uint8_t*>(data);
+  } else if (bits <= 16) {
+    out[0] = *static_cast<const uint16_t*>(data);
+  } else if (bits <= 32) {
+    out[0] = *static_cast<const uint32_t*>(data);
+  } else if (bits <= 64) {
+    uint64_t v = *static_cast<const uint64_t*>(data);
+    out[0] = uint32_t(v);
+    out[1] = uint32_t(v >> 32);
+  } else {
+    std::memcpy(out.data(), data, out.size() * 4);
+  }
+  if (bits % 32) out.back() &= (1u << (bits % 32)) - 1;
+  return out;
+}
+}  // namespace
+
+bool Harness::find_issue_tap() {
+  const VerilatedScopeNameMap* scopes = ctx_->scopeNameMap();
+  if (!scopes) return false;
+  const VerilatedScope* top = nullptr;
+  for (auto& kv : *scopes)
+    if (std::strcmp(kv.first, "TOP.cht_llc") == 0) top = kv.second;
+  if (!top) return false;
+  VerilatedVar* valid = top->varFind("new_valid");
+  VerilatedVar* req = top->varFind("new_req");
+  VerilatedVar* issue = top->varFind("new_issue");
+  if (!valid || !req || !issue) return false;
+  if (valid->entBits() != 1 || issue->entBits() != 1) return false;
+
+  // req_t is {is_write, is_error, line[42], first_half, len[8], full_line, id[8], domain[3],
+  // wdb_slot}; only the width of the write data slot depends on the build
+  int slot_bits = int(req->entBits()) - 65;
+  if (slot_bits != log2i(uint64_t(cfg.mshrs))) return false;
+  issue_tap_.valid = valid->datap();
+  issue_tap_.req = req->datap();
+  issue_tap_.issue = issue->datap();
+  issue_tap_.req_bits = int(req->entBits());
+  issue_tap_.slot_bits = slot_bits;
+  return true;
+}
+
+void Harness::on_issue(IssueCallback f) {
+  if (!issue_sampled_) {
+    if (!find_issue_tap()) {
+      fail("issue probe: new_valid, new_req or new_issue of TOP.cht_llc not public or not of the expected width");
+      return;
+    }
+    issue_sampled_ = true;
+  }
+  issue_callbacks_.push_back(std::move(f));
+}
+
+bool Harness::read_issue(IssueEvent& e) {
+  if (!(*static_cast<const uint8_t*>(issue_tap_.valid) & 1)) return false;
+  if (!(*static_cast<const uint8_t*>(issue_tap_.issue) & 1)) return false;
+  auto row = read_signal(issue_tap_.req, issue_tap_.req_bits);
+  int pos = 0;
+  auto field = [&](int width) {
+    uint64_t v = 0;
+    for (int i = 0; i < width; i++, pos++)
+      if ((row[size_t(pos / 32)] >> (pos % 32)) & 1) v |= uint64_t(1) << i;
+    return v;
+  };
+  e.wdb_slot = int(field(issue_tap_.slot_bits));
+  e.domain = uint8_t(field(3));
+  e.id = uint8_t(field(8));
+  e.full_line = field(1) != 0;
+  e.len = uint8_t(field(8));
+  e.first_half = field(1) != 0;
+  e.line = field(42);
+  e.is_error = field(1) != 0;
+  e.is_write = field(1) != 0;
+  return true;
+}
+
+void Harness::match_issue(const IssueEvent& e) {
+  auto& q = (e.is_write ? unissued_wr_ : unissued_rd_)[e.id];
+  const Txn* matched = nullptr;
+  for (auto it = q.begin(); it != q.end(); ++it) {
+    Txn& x = **it;
+    if (line_of(x.addr) != e.line || (x.domain & 7) != e.domain) continue;
+    x.admit_cycle = e.cycle;
+    x.admitted = true;
+    matched = &x;
+    q.erase(it);
+    break;
+  }
+  if (matched)
+    issues_matched_++;
+  else
+    issues_unmatched_++;
+  for (auto& f : issue_callbacks_) f(e, matched);
 }
 
 uint64_t Harness::wait_init(uint64_t limit) {

@@ -16,6 +16,9 @@
 //              number of outstanding transactions and its own R/B backpressure. Requesters
 //              share the single upstream port through arbiters inside the harness. Each
 //              completion calls the request's callback and the requester's default callback.
+//              Requests that several requesters release in one cycle join the AR and AW
+//              queues in rotating order: the requester served first moves on by one every
+//              cycle, so no requester is always first or always last.
 //   Dram       downstream AXI slave: flat memory, random latency, out-of-order responses
 //              across IDs, optional read beat interleaving, ready/valid throttles, error
 //              injection, and protocol checks of every downstream transaction.
@@ -23,6 +26,9 @@
 //   Apb        APB3 driver, blocking read and write returning PSLVERR.
 //   Backdoor   reads tag and state rows of the behavioral RAMs (u_tag.g_bank[i].u_*_ram.mem) and
 //              data array rows (u_dp.u_data_ram.mem) through Verilator's public scope table.
+//   on_issue   reports every request that issues into the tag pipeline (new_valid, new_req and
+//              new_issue of TOP.cht_llc, read through the same scope table) and matches it to
+//              its upstream transaction, which gets its admit_cycle.
 //
 // bench.h adds the reference model and the usual start and finish of a test, traffic.h a
 // random traffic generator; ref_model.h checks every response (register it as an observer).
@@ -89,13 +95,17 @@ struct Txn {
   std::vector<uint32_t> wstrb;   // len + 1 strobes (writes)
   // filled in by the harness
   uint64_t issue_cycle = 0;      // when issue_*() was called
+  uint64_t valid_cycle = 0;      // first cycle with ARVALID or AWVALID high for it
   uint64_t accept_cycle = 0;     // AR or AW handshake
+  uint64_t admit_cycle = 0;      // issued into the tag pipeline (only while on_issue is in use)
+  bool admitted = false;
   uint64_t first_cycle = 0;      // first R beat or B
   uint64_t done_cycle = 0;       // last R beat or B
   std::vector<Beat> rdata;       // R beats as received
   std::vector<uint8_t> resp;     // RRESP per beat, or BRESP
   std::vector<uint8_t> rlast;    // RLAST per beat
   uint64_t latency() const { return first_cycle - accept_cycle; }
+  uint64_t admission_wait() const { return admit_cycle - valid_cycle; }  // first AxVALID cycle to issue
   bool legal(const Config& cfg) const;  // the interface's accepted-transaction table
 };
 
@@ -172,6 +182,13 @@ class Dram {
   // error injection for the next read or write of a line (resp SLVERR or DECERR)
   void inject_read_error(uint64_t line, uint8_t resp = RESP_SLVERR, int beat = 0);
   void inject_write_error(uint64_t line, uint8_t resp = RESP_SLVERR);
+  // Latency of single transactions in place of the knobs' random range. A latency set for a
+  // line applies to its next read (AR handshake to first R beat) or next write (last W beat
+  // to B) only. Otherwise latency(write, id, line) is asked for every transaction; a negative
+  // answer keeps the random range.
+  void set_read_latency(uint64_t line, int cycles) { read_lat_[line] = cycles; }
+  void set_write_latency(uint64_t line, int cycles) { write_lat_[line] = cycles; }
+  std::function<int(bool write, uint8_t id, uint64_t line)> latency;
   int reads_outstanding() const { return int(reads_.size()); }
   int writes_outstanding() const;
   bool idle() const { return reads_.empty() && writes_outstanding() == 0; }
@@ -213,6 +230,8 @@ class Dram {
   std::deque<std::pair<Beat, bool>> early_w_;  // W beats ahead of their AW (data, last)
   std::map<uint64_t, std::pair<uint8_t, int>> read_err_;
   std::map<uint64_t, uint8_t> write_err_;
+  std::map<uint64_t, int> read_lat_, write_lat_;
+  uint64_t due_after(bool write, uint8_t id, uint64_t line);
   int cur_read_ = -1;  // read whose burst is in progress when not interleaving
   int r_sel_ = -1, b_sel_ = -1;
   bool ar_ready_ = false, aw_ready_ = false, w_ready_ = false;
@@ -300,6 +319,24 @@ class Backdoor {
   std::vector<uint32_t> read_row(const Array& a, int row) const;
 };
 
+// one request issuing into the tag pipeline, decoded from new_req (cht_pkg::req_t)
+struct IssueEvent {
+  uint64_t cycle = 0;
+  bool is_write = false;
+  bool is_error = false;
+  uint64_t line = 0;
+  bool first_half = false;
+  uint8_t len = 0;
+  bool full_line = false;
+  uint8_t id = 0;
+  uint8_t domain = 0;
+  int wdb_slot = 0;
+};
+
+// matched: the accepted transaction of the same direction and ID, the oldest one with the
+// event's domain and line that has not issued yet; null when there is none
+using IssueCallback = std::function<void(const IssueEvent&, const Txn* matched)>;
+
 // callbacks on every handshake; the reference model implements this
 class Observer {
  public:
@@ -377,10 +414,17 @@ class Harness {
   // observers and per-cycle hooks
   void add_observer(Observer* o) { observers_.push_back(o); }
   void add_hook(std::function<void()> f) { hooks_.push_back(std::move(f)); }
+  // Issue events are sampled only after the first on_issue call; fails the test when the
+  // three signals are not in the scope table or new_req has an unexpected width.
+  void on_issue(IssueCallback f);
+  uint64_t issues_matched() const { return issues_matched_; }
+  uint64_t issues_unmatched() const { return issues_unmatched_; }
+  uint64_t done_without_issue() const { return done_without_issue_; }  // completed, never issued
 
   // errors
   void fail(const std::string& msg);
   int errors() const { return errors_; }
+  const std::string& first_error() const { return first_error_; }  // empty while errors() is 0
   void note(const std::string& msg);  // printed when verbose
 
   // statistics
@@ -412,6 +456,23 @@ class Harness {
   std::vector<Observer*> observers_;
   std::vector<std::function<void()>> hooks_;
   int errors_ = 0;
+  std::string first_error_;
+  // issue probe
+  struct IssueTap {
+    const void* valid = nullptr;
+    const void* req = nullptr;
+    const void* issue = nullptr;
+    int req_bits = 0;
+    int slot_bits = 0;
+  };
+  bool find_issue_tap();
+  bool read_issue(IssueEvent& e);
+  void match_issue(const IssueEvent& e);
+  IssueTap issue_tap_;
+  bool issue_sampled_ = false;
+  std::vector<IssueCallback> issue_callbacks_;
+  std::map<uint8_t, std::deque<std::shared_ptr<Txn>>> unissued_rd_, unissued_wr_;
+  uint64_t issues_matched_ = 0, issues_unmatched_ = 0, done_without_issue_ = 0;
   uint64_t serial_ = 0;
   uint64_t last_progress_ = 0;
   uint64_t r_beats_ = 0, up_done_ = 0;

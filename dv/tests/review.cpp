@@ -1,154 +1,14 @@
 #include <algorithm>
-#include <cstdarg>
-#include <cstdio>
-#include <cstdlib>
 #include <map>
 #include <set>
-#include <stdexcept>
 #include <string>
 #include <vector>
 
-#include "Vcht_llc.h"
-#include "traffic.h"
-#include "verilated.h"
+#include "test_util.h"
 
 using namespace cht;
 
 namespace {
-
-std::string fmt(const char* f, ...) {
-  char buf[512];
-  va_list ap;
-  va_start(ap, f);
-  vsnprintf(buf, sizeof buf, f, ap);
-  va_end(ap);
-  return buf;
-}
-
-// copies stderr and keeps the first ERROR line for the verdict
-struct ErrorTap {
-  FILE* saved = nullptr;
-  FILE* tap = nullptr;
-  std::string line, first;
-  static ssize_t write_fn(void* cookie, const char* data, size_t n) {
-    auto* t = static_cast<ErrorTap*>(cookie);
-    fwrite(data, 1, n, t->saved);
-    for (size_t i = 0; i < n; i++) {
-      if (data[i] != '\n') {
-        t->line += data[i];
-        continue;
-      }
-      if (t->first.empty() && t->line.find("ERROR:") != std::string::npos) t->first = t->line;
-      t->line.clear();
-    }
-    return ssize_t(n);
-  }
-  ErrorTap() {
-    saved = stderr;
-    cookie_io_functions_t io{nullptr, write_fn, nullptr, nullptr};
-    tap = fopencookie(this, "w", io);
-    if (tap) {
-      setvbuf(tap, nullptr, _IONBF, 0);
-      stderr = tap;
-    }
-  }
-  ~ErrorTap() {
-    if (!tap) return;
-    fflush(tap);
-    stderr = saved;
-    fclose(tap);
-  }
-};
-
-// CHT_RTL_ASSERT_OFF=1 turns RTL assertions off for a diagnostic run past a failing assertion;
-// the verdict line then says so and such a run never counts as a pass
-bool assertions_off() {
-  const char* e = getenv("CHT_RTL_ASSERT_OFF");
-  return e && *e == '1';
-}
-
-void assert_mode(Harness& h) {
-  if (assertions_off()) h.top()->contextp()->assertOn(false);
-}
-
-template <typename Body>
-int verdict(const char* name, Body body) {
-  ErrorTap tap;
-  std::string note;
-  int errors;
-  try {
-    errors = body(note);
-  } catch (const std::exception& e) {
-    printf("%s: FAIL: stopped (%s); first error: %s\n", name, e.what(), tap.first.c_str());
-    fflush(stdout);
-    return 1;
-  }
-  if (assertions_off()) {
-    printf("%s: DIAGNOSTIC (RTL assertions off): %s: %s\n", name, errors ? "FAIL" : "no other error",
-           errors ? tap.first.c_str() : note.c_str());
-    fflush(stdout);
-    return errors + 1;
-  }
-  if (errors)
-    printf("%s: FAIL: %s\n", name, tap.first.empty() ? "errors counted without a message" : tap.first.c_str());
-  else
-    printf("%s: PASS: %s\n", name, note.c_str());
-  fflush(stdout);
-  return errors;
-}
-
-std::vector<Requester*> requesters(Harness& h, int n, int max_out) {
-  std::vector<Requester*> v;
-  for (int i = 0; i < n; i++)
-    v.push_back(&h.add_requester(uint8_t(16 * i), uint8_t(16 * i + 15), uint8_t(i % h.cfg.domains), max_out));
-  return v;
-}
-
-std::vector<uint32_t> strobes_full() { return {0xFFFFFFFFu, 0xFFFFFFFFu}; }
-
-void partial_write(Bench& b, Requester& r, uint64_t line, uint8_t id, uint8_t dom, TxnCallback cb = nullptr) {
-  uint32_t s0 = uint32_t(b.h.rng()) & uint32_t(b.h.rng());
-  uint32_t s1 = uint32_t(b.h.rng()) & uint32_t(b.h.rng());
-  r.issue_write(line << 6, id, dom, {b.random_beat(), b.random_beat()}, {s0 | 1u, s1}, 1, 5, BURST_INCR, false,
-                std::move(cb));
-}
-
-bool idle(Harness& h) {
-  for (int i = 0; i < h.num_requesters(); i++)
-    if (!h.requester(i).idle()) return false;
-  return true;
-}
-
-struct DownLog : Observer {
-  Harness& h;
-  std::map<uint64_t, int> reads, writes, writes_done;
-  std::function<void(uint64_t)> on_ar, on_aw, on_write;
-  bool print = false;  // downstream trace for a failure case
-  explicit DownLog(Harness& hh) : h(hh) { h.add_observer(this); }
-  void on_dn_b(uint8_t id, uint64_t line, uint8_t resp) override {
-    if (print) fprintf(stderr, "[%llu] dn B id %u line %011llx resp %u\n", (unsigned long long)h.cycle(), id,
-                       (unsigned long long)line, resp);
-  }
-  void on_reset() override {
-    reads.clear();
-    writes.clear();
-    writes_done.clear();
-  }
-  void on_dn_ar(uint8_t, uint64_t addr, uint8_t, uint8_t, uint8_t) override {
-    reads[addr >> 6]++;
-    if (on_ar) on_ar(addr >> 6);
-  }
-  void on_dn_aw(uint8_t id, uint64_t addr, uint8_t, uint8_t, uint8_t) override {
-    if (print) fprintf(stderr, "[%llu] dn AW id %u line %011llx\n", (unsigned long long)h.cycle(), id,
-                       (unsigned long long)(addr >> 6));
-    writes[addr >> 6]++;
-    if (on_aw) on_aw(addr >> 6);
-  }
-  void on_dn_write(uint8_t, uint64_t line, const Line&, bool) override {
-    writes_done[line]++;
-    if (on_write) on_write(line);
-  }
-};
 
 // Lines whose candidate sets equal the anchor's in banks 0 .. k-1. The hash is linear in the
 // tag, so the tags differ from the anchor's by the null space of the stacked matrices
@@ -253,37 +113,6 @@ struct Order {
     return true;
   }
 };
-
-void rekey_start(Harness& h) {
-  if (h.apb_write(reg::CMD, 1)) h.fail("CMD.REKEY refused while idle");
-}
-
-bool wait_walking(Harness& h, uint64_t limit = 200000) {
-  uint64_t t0 = h.cycle();
-  while (h.cycle() - t0 < limit) {
-    uint32_t s = h.apb_rd(reg::STATUS);
-    if (s & 4) return true;
-    if (!(s & 2)) return false;
-  }
-  return false;
-}
-
-// after REKEY_BUSY clears: done flag, epoch, scan, no old-epoch line
-void rekey_checks(Bench& b) {
-  Harness& h = b.h;
-  uint32_t st = h.apb_rd(reg::STATUS);
-  if (st & 6) h.fail(fmt("STATUS %x after the re-key ended", st));
-  if (!(h.apb_rd(reg::IRQ_STATUS) & 1)) h.fail("IRQ_STATUS.REKEY_DONE not set after the re-key");
-  h.apb_write(reg::IRQ_STATUS, 1);
-  if (((st >> 3) & 1) != b.m.salts().epoch()) h.fail("STATUS.EPOCH differs from the model's epoch");
-  b.m.scan_arrays(true);
-  int old = 0;
-  for (int bank = 0; bank < h.cfg.r; bank++)
-    for (int set = 0; set < h.cfg.sets; set++)
-      for (auto& w : h.backdoor.ways(bank, set))
-        if (w.valid && unsigned(w.epoch) != b.m.salts().epoch()) old++;
-  if (old) h.fail(fmt("%d old-epoch lines in the arrays after REKEY_DONE", old));
-}
 
 }  // namespace
 

@@ -17,12 +17,18 @@ for d in "${builds[@]}"; do
     status=1
     continue
   fi
-  if timeout 600 $out/obj_$tag/tb >$out/run_$tag.log 2>&1 && grep -q '^PASS' $out/run_$tag.log; then
-    echo "PASS [$d] $(grep -m1 '^responses' $out/run_$tag.log)"
-  else
-    echo "FAIL [$d] ($out/run_$tag.log)"
-    grep -m5 -E 'ERROR|Error' $out/run_$tag.log
-    status=1
-  fi
+  # registers start from random values, several seeds on the default build
+  seeds=1
+  [ -z "$d" ] && seeds="1 2 3"
+  for seed in $seeds; do
+    log=$out/run_${tag}_$seed.log
+    if timeout 600 $out/obj_$tag/tb +verilator+rand+reset+2 +verilator+seed+$seed >$log 2>&1 && grep -q '^PASS' $log; then
+      echo "PASS [$d] seed $seed $(grep -m1 '^responses' $log)"
+    else
+      echo "FAIL [$d] seed $seed ($log)"
+      grep -m5 -E 'ERROR|Error' $log
+      status=1
+    fi
+  done
 done
 exit $status

@@ -16,6 +16,7 @@ OBJ      := $(BUILD)/$(CONFIG)
 all: run
 
 $(OBJ)/Vtb_cht_mshr: $(RTL) $(TB)
+	mkdir -p $(OBJ)
 	verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
 	  -I$(ROOT)/rtl $(DEFINES) $(RTL) $(TB) --top-module tb_cht_mshr \
 	  -Mdir $(OBJ) -o Vtb_cht_mshr

@@ -5,6 +5,7 @@ defs=${1:-}
 up=${UP_RTL:-rtl}
 tag=$(echo "x$defs$UP_TAG" | tr -c 'A-Za-z0-9\n' '_')
 out=build/up/sim$tag
+mkdir -p build/up
 rm -rf "$out"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 -Irtl $defs \
   rtl/cht_pkg.sv rtl/cht_fifo.sv rtl/cht_ram_1r1w.sv $up/cht_up_check.sv $up/cht_up_guard.sv $up/cht_up_wdb.sv \
