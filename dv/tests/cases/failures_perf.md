@@ -1,8 +1,8 @@
 # Performance test failures
 
-## perf_isolation, shared ID buckets: victim hits slowed by the thrashing domain's misses
+## perf_isolation_shared_ids: victim hits slowed by the thrashing domain's misses
 
-- Test: `Vtb perf_isolation` (default build, seed 1), scenario "shared ID buckets".
+- Test: `Vtb perf_isolation_shared_ids` (default build, seed 1).
 - Stimulus: domain 0 reads at random over 2,048 lines with `OCC_CAP` 512 (four times its cap), way mask
   0x00FF, MSHR quota 8, at most 8 outstanding, IDs 0 to 63. Domain 1 warms 1,024 lines with way mask 0xFF00,
   then reads 8,000 times at random over them with at most 4 outstanding, IDs 64 to 127. Both domains use
@@ -13,10 +13,10 @@
   hit).
 - Seen: the registers give 8,000 hits and 0 misses in both runs (kept 100%). From latencies, 6,633 of 8,000
   reads (82.9%) are hits, against 100% standalone, so 82.9% is kept. The victim's ARVALID to first beat is
-  p50 9 and p99 162 cycles, against p99 17 standalone. Admission wait measured as ARVALID to AR handshake plus
-  one ingress cycle is p99 3 cycles.
-- With the same stimulus but disjoint buckets (domain 0 on `ID[3:0]` 0 to 7, domain 1 on 8 to 15) every figure
-  passes: latency hit rate 100%, ARVALID to first beat p99 24 cycles.
+  p50 9 and p99 162 cycles, against p99 17 standalone. Admission wait, from the victim's ARVALID to the request's
+  issue into the tag pipeline, is p99 4 cycles.
+- `perf_isolation` runs the same stimulus with disjoint buckets (domain 0 on `ID[3:0]` 0 to 7, domain 1 on 8 to 15),
+  and every figure passes: latency hit rate 100%, ARVALID to first beat p99 24 cycles.
 - Reading: the interface orders responses by `ID[3:0]` across domains, so a victim hit that shares a bucket
   with an older miss of the thrashing domain waits for that miss's memory read. This follows the
   specification (same-ID order section) but lets one domain delay another's hits by a memory latency, which
