@@ -191,10 +191,10 @@ take longer than 7 cycles during a re-key. Every request completes with the same
 
 The re-key takes ``3R + 1`` TRNG words, more when a zero ``salt_left`` or seed is drawn again, and about ``TAG_BITS``
 cycles to compute the key streams. The pipeline then stops admitting for the few cycles it takes to drain, and again
-before the walk ends. The walk visits the ``R * SETS`` sets one at a time, at least five cycles each, and repeats a set
-once for every dirty old line after the first, so each pass waits for a free writeback entry. A walk that has waited 16
-issue slots takes the next slot and the next free writeback entry ahead of line fills, so traffic delays a walk and never
-stops it. In the default build an idle walk takes about 10,000 cycles. A second ``CMD.REKEY`` is refused while
+before the walk ends. The walk visits the ``R * SETS`` sets one at a time, at least five cycles each. A pass writes back
+at most one dirty old line and needs a free writeback entry, so a set with ``k`` dirty old lines takes ``k`` passes. A
+walk that has waited 16 issue slots takes the next slot and the next free writeback entry ahead of line fills, so
+traffic delays a walk and never stops it. In the default build a walk therefore takes at least 10,240 cycles. A second ``CMD.REKEY`` is refused while
 ``STATUS.REKEY_BUSY`` is 1, and a reset ends a re-key and returns to epoch 0 with salts drawn anew.
 
 Registers
