@@ -344,10 +344,13 @@ state bank (R)            1R1W     SETS x 47    fakeregfile
 data array                1RW      32768 x 512  fakeram7_256x256 tiles
 fill buffer (2 halves)    1R1W     MSHRS x 256  fakeregfile
 write data buffer (2)     1R1W     WDB x 288    fakeregfile
-writeback buffer          1R1W     8 x 512      flops (4,096 bits)
+writeback buffer          1R1W     8 x 512      fakeregfile
 ========================= ======== ============ ==========================================
 
-Row widths are for the default build.
+Row widths are for the default build. The 1RW wrapper tiles fakeram7_256x256, or fakeram7_64x256 for 64 rows or
+fewer. The 1R1W wrapper tiles fakeregfile_32x46, fakeregfile_64x64 or fakeregfile_128x64, the shallowest that holds
+the depth, and keeps arrays of 1,024 bits or less in flops. Both select a tile row by the upper address bits and
+multiplex the read data by the registered select.
 
 Testbench access
 ----------------
