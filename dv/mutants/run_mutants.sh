@@ -33,8 +33,8 @@ bench() {
       bash dv/unit/dp/run.sh ""
       local rc=$?
       [ $rc -eq 0 ] && return 0
-      [ -f build/dp/run_default.log ] || return 3
-      if ! grep -q -E '^PASS|^FAIL|ERROR|%Error|Assertion' build/dp/run_default.log &&
+      ls build/dp/run_default_*.log >/dev/null 2>&1 || return 3
+      if ! cat build/dp/run_default_*.log | grep -q -E '^PASS|^FAIL|ERROR|%Error|Assertion' &&
         [ $((SECONDS - start)) -ge 600 ]; then
         return 4
       fi
