@@ -102,75 +102,105 @@ module cht_apb_regs
   assign field        = domain_field_e'(i_apb_paddr[4:2]);
   assign wb_err_addr  = {wb_err_line_r, OFFSET_BITS'(0)};
 
-  // read mux and access checks
-  logic   [WORD_BITS-1:0] read_data;
-  logic                   mapped;
-  logic                   writable;
-  logic                   domain_hit;
-  owner_t                 write_domain;
+  // global page
+  logic [WORD_BITS-1:0] global_data;
+  logic                 global_mapped;
+  logic                 global_writable;
 
   always_comb begin
-    read_data = '0;
-    mapped    = 1'b1;
-    writable  = 1'b0;
-    if (global_page) begin
-      unique case (i_apb_paddr)
-        ADDR_ID:          read_data = ID_VALUE;
-        ADDR_CONFIG:      read_data = CONFIG_VALUE;
-        ADDR_STATUS:      read_data = WORD_BITS'({i_epoch, i_walking, i_rekey_busy, i_init_done});
-        ADDR_CMD:         writable = 1'b1;
-        ADDR_IRQ_STATUS: begin
-          read_data = WORD_BITS'(irq_status_r);
-          writable  = 1'b1;
-        end
-        ADDR_IRQ_ENABLE: begin
-          read_data = WORD_BITS'(irq_enable_r);
-          writable  = 1'b1;
-        end
-        ADDR_WB_ERR_LOW:  read_data = wb_err_addr[WORD_BITS-1:0];
-        ADDR_WB_ERR_HIGH: read_data = WORD_BITS'(wb_err_addr[PA_BITS-1:WORD_BITS]);
-        default:          mapped = 1'b0;
+    global_data     = '0;
+    global_mapped   = 1'b1;
+    global_writable = 1'b0;
+    unique case (i_apb_paddr[7:0])
+      ADDR_ID[7:0]: global_data = ID_VALUE;
+      ADDR_CONFIG[7:0]: global_data = CONFIG_VALUE;
+      ADDR_STATUS[7:0]: global_data = WORD_BITS'({i_epoch, i_walking, i_rekey_busy, i_init_done});
+      ADDR_CMD[7:0]: global_writable = 1'b1;
+      ADDR_IRQ_STATUS[7:0]: begin
+        global_data     = WORD_BITS'(irq_status_r);
+        global_writable = 1'b1;
+      end
+      ADDR_IRQ_ENABLE[7:0]: begin
+        global_data     = WORD_BITS'(irq_enable_r);
+        global_writable = 1'b1;
+      end
+      ADDR_WB_ERR_LOW[7:0]: global_data = wb_err_addr[WORD_BITS-1:0];
+      ADDR_WB_ERR_HIGH[7:0]: global_data = WORD_BITS'(wb_err_addr[PA_BITS-1:WORD_BITS]);
+      default: global_mapped = 1'b0;
+    endcase
+  end
+
+  // domain page, one field of each domain first, then the domain
+  logic   [  DOMAINS-1:0][WORD_BITS-1:0] field_data;
+  logic   [  DOMAINS-1:0]                domain_select;
+  logic   [WORD_BITS-1:0]                domain_data;
+  logic                                  domain_hit;
+  owner_t                                write_domain;
+  logic                                  domain_writable;
+
+  always_comb begin
+    for (int d = 0; d < DOMAINS; d++) begin
+      unique case (field)
+        FIELD_WAY_MASK:   field_data[d] = WORD_BITS'(way_mask_r[d]);
+        FIELD_OCC_CAP:    field_data[d] = WORD_BITS'(occ_cap_r[d]);
+        FIELD_QUOTA:      field_data[d] = WORD_BITS'(quota_r[d]);
+        FIELD_WEIGHT:     field_data[d] = WORD_BITS'(weight_r[d]);
+        FIELD_OCCUPANCY:  field_data[d] = WORD_BITS'(i_occupancy[d]);
+        FIELD_HIT_COUNT:  field_data[d] = hit_r[d];
+        FIELD_MISS_COUNT: field_data[d] = miss_r[d];
+        FIELD_IN_USE:     field_data[d] = WORD_BITS'(i_in_use[d]);
+        default:          field_data[d] = '0;
       endcase
-    end else begin
-      mapped = 1'b0;
     end
 
-    domain_hit   = 1'b0;
-    write_domain = '0;
+    domain_data = '0;
     for (int d = 0; d < DOMAINS; d++) begin
-      if (domain_page && domain_index == DOMAIN_FIELD_BITS'(d)) begin
-        domain_hit   = 1'b1;
-        write_domain = owner_t'(d);
-        unique case (field)
-          FIELD_WAY_MASK:   read_data = WORD_BITS'(way_mask_r[d]);
-          FIELD_OCC_CAP:    read_data = WORD_BITS'(occ_cap_r[d]);
-          FIELD_QUOTA:      read_data = WORD_BITS'(quota_r[d]);
-          FIELD_WEIGHT:     read_data = WORD_BITS'(weight_r[d]);
-          FIELD_OCCUPANCY:  read_data = WORD_BITS'(i_occupancy[d]);
-          FIELD_HIT_COUNT:  read_data = hit_r[d];
-          FIELD_MISS_COUNT: read_data = miss_r[d];
-          FIELD_IN_USE:     read_data = WORD_BITS'(i_in_use[d]);
-          default:          read_data = '0;
-        endcase
-        writable = field inside {FIELD_WAY_MASK, FIELD_OCC_CAP, FIELD_QUOTA, FIELD_WEIGHT};
+      domain_select[d] = domain_index == DOMAIN_FIELD_BITS'(d);
+      if (domain_select[d]) begin
+        domain_data = field_data[d];
       end
-    end
-    if (domain_hit) begin
-      mapped = 1'b1;
     end
   end
 
-  // quota sum with the written value in place
-  logic [SUM_BITS-1:0] quota_sum;
+  assign domain_hit      = domain_page && (int'(domain_index) < DOMAINS);
+  assign write_domain    = owner_t'(domain_index);
+  assign domain_writable = field inside {FIELD_WAY_MASK, FIELD_OCC_CAP, FIELD_QUOTA, FIELD_WEIGHT};
+
+  // access checks
+  logic                 mapped;
+  logic                 writable;
+  logic [WORD_BITS-1:0] read_data;
+
+  assign mapped    = (global_page && global_mapped) || domain_hit;
+  assign writable  = global_page ? global_writable : domain_writable;
+  assign read_data = global_page ? global_data : domain_data;
+
+  // room left for each quota by the others, ready before the access phase
+  logic [SUM_BITS-1:0]               quota_total;
+  logic [ DOMAINS-1:0][SUM_BITS-1:0] room_r;
+  logic [ DOMAINS-1:0]               quota_over;
 
   always_comb begin
-    quota_sum = '0;
+    quota_total = '0;
     for (int d = 0; d < DOMAINS; d++) begin
-      if (write_domain == owner_t'(d)) begin
-        quota_sum = quota_sum + SUM_BITS'(i_apb_pwdata[QUOTA_BITS-1:0]);
-      end else begin
-        quota_sum = quota_sum + SUM_BITS'(quota_r[d]);
+      quota_total = quota_total + SUM_BITS'(quota_r[d]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      room_r <= {DOMAINS{SUM_BITS'(MSHRS - (DOMAINS - 1) * QUOTA_RESET)}};
+    end else begin
+      for (int d = 0; d < DOMAINS; d++) begin
+        room_r[d] <= SUM_BITS'(MSHRS) - (quota_total - SUM_BITS'(quota_r[d]));
       end
+    end
+  end
+
+  always_comb begin
+    quota_over = '0;
+    for (int d = 0; d < DOMAINS; d++) begin
+      quota_over[d] = SUM_BITS'(i_apb_pwdata[QUOTA_BITS-1:0]) > room_r[d];
     end
   end
 
@@ -187,7 +217,7 @@ module cht_apb_regs
   assign start_request = cmd_write && i_apb_pwdata[0];
   assign start_refused = start_request && (i_rekey_busy || rekey_start_r || !i_init_done);
   assign quota_write   = domain_hit && field == FIELD_QUOTA;
-  assign quota_refused = quota_write && quota_sum > SUM_BITS'(MSHRS);
+  assign quota_refused = quota_write && |(quota_over & domain_select);
   assign error         = !mapped || (i_apb_pwrite && (!writable || start_refused || quota_refused));
   assign write_ok      = write && !error;
 
@@ -285,15 +315,29 @@ module cht_apb_regs
   assign o_irq         = |(irq_status_r & irq_enable_r);
 
 `ifndef SYNTHESIS
-  logic [SUM_BITS-1:0] quota_total;
+  logic [DOMAINS-1:0][SUM_BITS-1:0] quota_others;
 
   always_comb begin
-    quota_total = '0;
     for (int d = 0; d < DOMAINS; d++) begin
-      quota_total = quota_total + SUM_BITS'(quota_r[d]);
+      quota_others[d] = '0;
+      for (int e = 0; e < DOMAINS; e++) begin
+        if (e != d) begin
+          quota_others[d] = quota_others[d] + SUM_BITS'(quota_r[e]);
+        end
+      end
     end
   end
 
+  // the room registers lag the quotas by a cycle, which the setup phase of every transfer covers
+  for (genvar d = 0; d < DOMAINS; d++) begin : g_room_check
+    a_room_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      access |-> room_r[d] == SUM_BITS'(MSHRS) - quota_others[d]);
+  end
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(
+      i_apb_psel && !i_apb_penable
+  ));
   a_quota_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) quota_total <= SUM_BITS'(MSHRS));
   a_start_pulse :

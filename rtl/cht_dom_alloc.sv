@@ -23,20 +23,73 @@ module cht_dom_alloc
 );
 
   localparam int unsigned SUM_BITS = OCC_BITS + 1;
+  localparam int unsigned DELTA_BITS = WAY_BITS + 2;
 
-  logic      [DOMAINS-1:0][OCC_BITS-1:0] occ_r;
-  logic      [DOMAINS-1:0][OCC_BITS-1:0] occ_nxt;
+  logic [DOMAINS-1:0][OCC_BITS-1:0] occ_r;
+  logic [DOMAINS-1:0][OCC_BITS-1:0] occ_nxt;
+  logic [DOMAINS-1:0]               inc_r;
+  logic [DOMAINS-1:0][  WAY_BITS:0] dec_r;
 
-  // domain selection, caps compared for every domain ahead of the select
-  way_mask_t                             eligible;
-  logic      [DOMAINS-1:0]               cap_reached;
-  logic                                  at_cap;
+  // pending change of the op one stage ahead
+  // The counters change a cycle after the compare stage to keep the count and the add off the
+  // tag compare path. The cap check below adds this pending change back.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inc_r <= '0;
+      dec_r <= '0;
+    end else begin
+      for (int d = 0; d < DOMAINS; d++) begin
+        inc_r[d] <= i_inc_valid && (i_inc_owner == owner_t'(d));
+      end
+      dec_r <= i_dec_count;
+    end
+  end
+
+  // occupancy counters, one cycle behind the compare stage
+  always_comb begin
+    for (int d = 0; d < DOMAINS; d++) begin
+      occ_nxt[d] = occ_r[d] + OCC_BITS'(inc_r[d]) - OCC_BITS'(dec_r[d]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occ_r <= '0;
+    end else begin
+      occ_r <= occ_nxt;
+    end
+  end
+
+  assign o_occupancy = occ_r;
+
+  // cap check with the pending change, the wide difference taken from registers only
+  // The pending change lies between -WAYS and +1, so a headroom outside that range decides
+  // alone and otherwise only its low bits are compared with the change.
+  logic signed [    OCC_BITS:0] headroom    [DOMAINS];
+  logic signed [DELTA_BITS-1:0] delta       [DOMAINS];
+  logic        [   DOMAINS-1:0] room_left;
+  logic        [   DOMAINS-1:0] over_cap;
+  logic        [   DOMAINS-1:0] cap_reached;
+
+  always_comb begin
+    for (int d = 0; d < DOMAINS; d++) begin
+      headroom[d] = signed'({1'b0, i_occ_cap[d]}) - signed'({1'b0, occ_r[d]});
+      delta[d] = signed'(DELTA_BITS'(inc_r[d])) - signed'(DELTA_BITS'(dec_r[d]));
+      room_left[d] = headroom[d] > (OCC_BITS + 1)'(signed'(1));
+      over_cap[d] = headroom[d] <= -(OCC_BITS + 1)'(signed'(WAYS));
+      cap_reached[d] = over_cap[d] ||
+          (!room_left[d] && delta[d] >= signed'(headroom[d][DELTA_BITS-1:0]));
+    end
+  end
+
+  // domain selection
+  way_mask_t eligible;
+  logic      at_cap;
 
   always_comb begin
     eligible = '0;
     at_cap   = 1'b0;
     for (int d = 0; d < DOMAINS; d++) begin
-      cap_reached[d] = occ_r[d] >= i_occ_cap[d];
       if (i_domain == owner_t'(d)) begin
         eligible = i_way_mask[d];
         at_cap   = cap_reached[d];
@@ -117,35 +170,24 @@ module cht_dom_alloc
     end
   end
 
-  // occupancy counters
-  always_comb begin
-    for (int d = 0; d < DOMAINS; d++) begin
-      occ_nxt[d] = occ_r[d] + OCC_BITS'(i_inc_valid && i_inc_owner == owner_t'(d)) - OCC_BITS'(i_dec_count[d]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      occ_r <= '0;
-    end else begin
-      occ_r <= occ_nxt;
-    end
-  end
-
-  assign o_occupancy = occ_r;
-
 `ifndef SYNTHESIS
   logic [DOMAINS-1:0][SUM_BITS-1:0] occ_wide;
 
   always_comb begin
     for (int d = 0; d < DOMAINS; d++) begin
-      occ_wide[d] = SUM_BITS'(occ_r[d]) + SUM_BITS'(i_inc_valid && i_inc_owner == owner_t'(d));
+      occ_wide[d] = SUM_BITS'(occ_r[d]) + SUM_BITS'(inc_r[d]);
     end
   end
 
+  a_inc_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inc_r));
+
   for (genvar d = 0; d < DOMAINS; d++) begin : g_check
     a_no_underflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_wide[d] >= SUM_BITS'(i_dec_count[d]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_wide[d] >= SUM_BITS'(dec_r[d]));
+    a_cap_sees_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cap_reached[d] == (occ_wide[d] - SUM_BITS'(dec_r[d]) >= SUM_BITS'(i_occ_cap[d])));
     a_within_lines :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r[d] <= OCC_BITS'(LINES));
   end

@@ -232,12 +232,24 @@ module cht_tag_decide
   // occupancy changes
   assign o_inc_valid = i_valid && (o_dec.kind == DEC_FILL);
   assign o_inc_owner = i_op.req.domain;
+  // A walk is the only op that can remove more than one line. Its count comes from the walk row
+  // alone, off the hit and allocation path, and every other op removes at most one way.
+  way_mask_t [DOMAINS-1:0] leave_owned;
+  way_mask_t [DOMAINS-1:0] walk_owned;
+
   always_comb begin
     for (int d = 0; d < DOMAINS; d++) begin
-      o_dec_count[d] = '0;
       for (int w = 0; w < WAYS; w++) begin
-        o_dec_count[d] = o_dec_count[d] +
-            (WAY_BITS + 1)'(leaving[w] && (row_tags[w].owner == owner_t'(d)));
+        leave_owned[d][w] = leaving[w] && (row_tags[w].owner == owner_t'(d));
+        walk_owned[d][w]  = walk_inval[w] && (walk_tags[w].owner == owner_t'(d));
+      end
+      if (i_valid && (i_op.op == OP_WALK)) begin
+        o_dec_count[d] = '0;
+        for (int w = 0; w < WAYS; w++) begin
+          o_dec_count[d] = o_dec_count[d] + (WAY_BITS + 1)'(walk_owned[d][w]);
+        end
+      end else begin
+        o_dec_count[d] = (WAY_BITS + 1)'(|leave_owned[d]);
       end
     end
   end
@@ -252,6 +264,18 @@ module cht_tag_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_valid && (o_dec.kind == DEC_FILL) && i_victim_valid) |->
       (row_state.valid[o_dec.way] && (row_tags[o_dec.way] == i_victim)));
+  a_single_leave :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && (i_op.op != OP_WALK)) |-> $onehot0(
+      leaving
+  ));
+  for (genvar d = 0; d < DOMAINS; d++) begin : g_count_check
+    a_walk_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> int'(o_dec_count[d]) == $countones(
+        leave_owned[d]
+    ));
+  end
   a_walk_victim_old :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_valid && (i_op.op == OP_WALK)) |-> ((walk_inval & ~walk_old) == '0));

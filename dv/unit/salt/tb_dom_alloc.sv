@@ -20,6 +20,7 @@ module tb_dom_alloc;
   tag_entry_t                             victim;
   logic                                   inc_valid;
   owner_t                                 inc_owner;
+  way_mask_t  [DOMAINS-1:0]               leave;
   logic       [DOMAINS-1:0][  WAY_BITS:0] dec_count;
   logic       [DOMAINS-1:0][OCC_BITS-1:0] occupancy;
 
@@ -46,6 +47,7 @@ module tb_dom_alloc;
   );
 
   int unsigned model_occ[DOMAINS];
+  int unsigned model_shown[DOMAINS];
   int unsigned errors;
   int unsigned checks;
   int unsigned seen[7];
@@ -156,20 +158,43 @@ module tb_dom_alloc;
       end
     end
     for (int d = 0; d < DOMAINS; d++) begin
-      if (int'(occupancy[d]) != model_occ[d]) begin
-        $display("ERROR %s: occupancy[%0d] %0d expected %0d", what, d, occupancy[d], model_occ[d]);
+      if (int'(occupancy[d]) != model_shown[d]) begin
+        $display("ERROR %s: occupancy[%0d] %0d expected %0d", what, d, occupancy[d],
+                 model_shown[d]);
         errors++;
       end
     end
   endtask
 
   // inputs change and outputs are checked at the falling edge, the model counts at the rising edge
+  // the cap sees every change presented so far, the occupancy output one cycle less
   always @(posedge clk) begin
     if (rst_n) begin
+      model_shown = model_occ;
       if (inc_valid) model_occ[int'(inc_owner)]++;
-      for (int d = 0; d < DOMAINS; d++) model_occ[d] -= int'(dec_count[d]);
+      for (int d = 0; d < DOMAINS; d++) model_occ[d] -= $countones(leave[d]);
     end
   end
+
+  always_comb begin
+    for (int d = 0; d < DOMAINS; d++) dec_count[d] = (WAY_BITS + 1)'($countones(leave[d]));
+  end
+
+  // leaving ways, each way with at most one owner
+  task automatic random_leave(input int counts[DOMAINS]);
+    int order[WAYS];
+    int next;
+    for (int w = 0; w < WAYS; w++) order[w] = w;
+    order.shuffle();
+    leave = '0;
+    next  = 0;
+    for (int d = 0; d < DOMAINS; d++) begin
+      for (int k = 0; k < counts[d] && next < WAYS; k++) begin
+        leave[d][order[next]] = 1'b1;
+        next++;
+      end
+    end
+  endtask
 
   task automatic tick();
     @(negedge clk);
@@ -263,10 +288,28 @@ module tb_dom_alloc;
     tick();
     inc_valid = 1'b0;
     check("at cap after two installs");
-    dec_count[d] = 1;
+    leave[d][WAYS/2] = 1'b1;
     tick();
-    dec_count[d] = 0;
+    leave[d] = '0;
     check("below cap after eviction");
+    tick();
+    check("below cap, counted");
+
+    // far over the cap, beyond the range of the pending change
+    inc_valid = 1'b1;
+    inc_owner = owner_t'(d);
+    for (int n = 0; n < 4 * WAYS; n++) tick();
+    inc_valid  = 1'b0;
+    occ_cap[d] = '0;
+    check("far over cap, install pending");
+    tick();
+    leave[d] = '1;
+    check("far over cap");
+    tick();
+    leave[d]   = '0;
+    occ_cap[d] = OCC_BITS'(model_occ[d] + 2 * WAYS);
+    check("far below cap");
+    tick();
   endtask
 
   initial begin
@@ -281,11 +324,12 @@ module tb_dom_alloc;
     bank_draw  = '0;
     inc_valid  = 1'b0;
     inc_owner  = '0;
-    dec_count  = '0;
+    leave      = '0;
     way_mask   = '1;
     for (int d = 0; d < DOMAINS; d++) begin
-      occ_cap[d]   = OCC_BITS'(LINES);
+      occ_cap[d] = OCC_BITS'(LINES);
       model_occ[d] = 0;
+      model_shown[d] = 0;
     end
     clear_rows();
     repeat (3) @(posedge clk);
@@ -297,6 +341,7 @@ module tb_dom_alloc;
 
     for (int n = 0; n < RANDOM_CYCLES; n++) begin
       int d;
+      int counts[DOMAINS];
       fill_valid = 1'b1;
       d          = $urandom_range(DOMAINS - 1);
       domain     = owner_t'(d);
@@ -308,15 +353,21 @@ module tb_dom_alloc;
         way_mask[e] = (choice == 0) ? '0 : (choice < 4) ? '1 : way_mask_t'($urandom);
         occ_cap[e] = OCC_BITS'(model_occ[e] + $urandom_range(2));
         if ($urandom_range(2) == 0 && model_occ[e] > 0) occ_cap[e] = OCC_BITS'(model_occ[e] - 1);
+        if ($urandom_range(15) == 0) occ_cap[e] = '0;
+        // caps far below the count, around the largest pending eviction
+        if ($urandom_range(7) == 0 && model_occ[e] > WAYS + 2)
+          occ_cap[e] = OCC_BITS'(model_occ[e] - WAYS + 1 - $urandom_range(3));
       end
       inc_valid = 1'($urandom);
       inc_owner = owner_t'($urandom_range(DOMAINS - 1));
       for (int e = 0; e < DOMAINS; e++) begin
         int room;
         room = model_occ[e] + ((inc_valid && int'(inc_owner) == e) ? 1 : 0);
-        dec_count[e] = (WAY_BITS + 1)'($urandom_range((room < 2) ? room : 2));
-        if ($urandom_range(3) != 0) dec_count[e] = '0;
+        counts[e] = $urandom_range((room < 2) ? room : 2);
+        if ($urandom_range(15) == 0) counts[e] = $urandom_range((room < WAYS) ? room : WAYS);
+        if ($urandom_range(3) != 0) counts[e] = 0;
       end
+      random_leave(counts);
       check("random");
       tick();
     end
