@@ -82,7 +82,7 @@ def main():
 
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(r.split("\t")[3], r.split("\t")[4]) for r in existing}
-    next_id = len(existing) + 1
+    next_id = max([int(r.split("\t")[0][1:]) for r in existing] + [0]) + 1
     rows = []
     for unit in args.units:
         lines = [r for r in candidate_lines(unit) if (r[0], str(r[1])) not in taken]
