@@ -12,75 +12,12 @@
 
 #include "Vcht_llc.h"
 #include "bench.h"
+#include "test_util.h"
 #include "verilated.h"
 
 using namespace cht;
 
 namespace {
-
-std::string fmt(const char* f, ...) {
-  char buf[512];
-  va_list ap;
-  va_start(ap, f);
-  vsnprintf(buf, sizeof buf, f, ap);
-  va_end(ap);
-  return buf;
-}
-
-// copies stderr and keeps the first ERROR line for the verdict
-struct ErrorTap {
-  FILE* saved = nullptr;
-  FILE* tap = nullptr;
-  std::string line, first;
-  static ssize_t write_fn(void* cookie, const char* data, size_t n) {
-    auto* t = static_cast<ErrorTap*>(cookie);
-    fwrite(data, 1, n, t->saved);
-    for (size_t i = 0; i < n; i++) {
-      if (data[i] != '\n') {
-        t->line += data[i];
-        continue;
-      }
-      if (t->first.empty() && t->line.find("ERROR:") != std::string::npos) t->first = t->line;
-      t->line.clear();
-    }
-    return ssize_t(n);
-  }
-  ErrorTap() {
-    saved = stderr;
-    cookie_io_functions_t io{nullptr, write_fn, nullptr, nullptr};
-    tap = fopencookie(this, "w", io);
-    if (tap) {
-      setvbuf(tap, nullptr, _IONBF, 0);
-      stderr = tap;
-    }
-  }
-  ~ErrorTap() {
-    if (!tap) return;
-    fflush(tap);
-    stderr = saved;
-    fclose(tap);
-  }
-};
-
-template <typename Body>
-int verdict(const char* name, Body body) {
-  ErrorTap tap;
-  std::string note;
-  int errors;
-  try {
-    errors = body(note);
-  } catch (const std::exception& e) {
-    printf("%s: FAIL: stopped (%s); first error: %s\n", name, e.what(), tap.first.c_str());
-    fflush(stdout);
-    return 1;
-  }
-  if (errors)
-    printf("%s: FAIL: %s\n", name, tap.first.empty() ? "errors counted without a message" : tap.first.c_str());
-  else
-    printf("%s: PASS: %s\n", name, note.c_str());
-  fflush(stdout);
-  return errors;
-}
 
 uint32_t all_ways(const Harness& h) { return h.cfg.ways >= 32 ? 0xFFFFFFFFu : (1u << h.cfg.ways) - 1u; }
 
@@ -97,10 +34,10 @@ std::vector<Requester*> per_domain(Harness& h, int max_out) {
 }
 
 // downstream activity per line
-struct DownLog : Observer {
+struct DomainDownLog : Observer {
   Harness& h;
   std::map<uint64_t, int> reads, writes;
-  explicit DownLog(Harness& hh) : h(hh) { h.add_observer(this); }
+  explicit DomainDownLog(Harness& hh) : h(hh) { h.add_observer(this); }
   void on_reset() override {
     reads.clear();
     writes.clear();
@@ -178,8 +115,6 @@ struct LineMaker {
     throw std::runtime_error("no line found for the requested candidate sets");
   }
 };
-
-std::vector<uint32_t> strobes_full() { return {0xFFFFFFFFu, 0xFFFFFFFFu}; }
 
 }  // namespace
 
@@ -578,7 +513,7 @@ CHT_TEST(dom_nonalloc) {
     Bench b(ctx);
     Harness& h = b.h;
     auto rq = per_domain(h, 8);
-    DownLog log(h);
+    DomainDownLog log(h);
     b.start();
     LineMaker lines(b);
     const int Z = h.cfg.domains - 1, C = 1;

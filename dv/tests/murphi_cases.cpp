@@ -12,55 +12,12 @@
 
 #include "Vcht_llc.h"
 #include "bench.h"
+#include "test_util.h"
 #include "verilated.h"
 
 using namespace cht;
 
 namespace {
-
-std::string fmt(const char* f, ...) {
-  char buf[512];
-  va_list ap;
-  va_start(ap, f);
-  vsnprintf(buf, sizeof buf, f, ap);
-  va_end(ap);
-  return buf;
-}
-
-// copies stderr and keeps the first ERROR line of each run
-struct ErrorTap {
-  FILE* saved = nullptr;
-  FILE* tap = nullptr;
-  std::string line, first;
-  static ssize_t write_fn(void* cookie, const char* data, size_t n) {
-    auto* t = static_cast<ErrorTap*>(cookie);
-    fwrite(data, 1, n, t->saved);
-    for (size_t i = 0; i < n; i++) {
-      if (data[i] != '\n') {
-        t->line += data[i];
-        continue;
-      }
-      if (t->first.empty() && t->line.find("ERROR:") != std::string::npos) t->first = t->line;
-      t->line.clear();
-    }
-    return ssize_t(n);
-  }
-  ErrorTap() {
-    saved = stderr;
-    cookie_io_functions_t io{nullptr, write_fn, nullptr, nullptr};
-    tap = fopencookie(this, "w", io);
-    if (tap) {
-      setvbuf(tap, nullptr, _IONBF, 0);
-      stderr = tap;
-    }
-  }
-  ~ErrorTap() {
-    if (!tap) return;
-    fflush(tap);
-    stderr = saved;
-    fclose(tap);
-  }
-};
 
 HarnessOptions quick_watchdog() {
   HarnessOptions o;
