@@ -91,8 +91,9 @@ Cycle   Stage     Work
 2       hash      2R Toeplitz hashers compute current and previous candidate sets, registered into ``t2``
 3       read      tag and state banks read at the sets of ``t2`` (address driven in this cycle)
 4       compare   RAM outputs, bypass, R x WAYS compare, MSHR view, decision ``dec4`` (combinational);
-                  MSHR, order tickets, occupancy counters and the choice LFSR update at the end of this cycle
-5       act       ``dec5`` registered; tag and state writes; data path command; token and space returns
+                  MSHR, order tickets and the choice LFSR update at the end of this cycle
+5       act       ``dec5`` registered; tag and state writes; data path command; token and space returns;
+                  occupancy counters updated
 6       data      data array output, R queue write at the end of the cycle
 7       --        first R beat valid
 ======= ========= ==============================================================================================
@@ -308,7 +309,9 @@ drawn from the choice LFSR: the lowest invalid eligible way, otherwise tree-PLRU
 ``d`` evicts one of its own lines: the drawn bank if its set holds an own eligible line, otherwise the next bank in rotation
 that does, with PLRU restricted to those lines. With an empty mask, or at the cap with no own line among the candidates,
 the FILL does not allocate. Occupancy counters count valid lines by owner and change on every install, eviction and
-invalidation.
+invalidation. The change of an op is registered at its decision and applied a cycle later, and the cap check of the op
+behind it adds that pending change, so every FILL sees the exact occupancy. OCCUPANCY in the registers lags by one
+cycle.
 
 Re-key
 ------
