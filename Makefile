@@ -12,10 +12,15 @@ RTL_F := rtl/cht_llc.f
 JOBS ?= 4
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth pnr mutants clean
+.PHONY: all lint lint-format test elab model synth pnr mutants clean
 all: lint elab test
 
-lint: $(addprefix lint-,$(CONFIGS))
+lint: lint-format $(addprefix lint-,$(CONFIGS))
+lint-format:
+	@status=0; for f in rtl/*.sv; do \
+	  verible-verilog-format --flagfile=rtl/verible-format.flags $$f | diff -q $$f - >/dev/null || \
+	    { echo "not formatted: $$f"; status=1; }; \
+	done; exit $$status
 lint-%:
 	verilator --lint-only -Wall -Irtl $(addprefix +define+,$(DEFS_$*)) -f $(RTL_F) --top-module cht_llc
 	slang -q -Irtl $(addprefix -D,$(DEFS_$*)) -f $(RTL_F) --top cht_llc

@@ -22,7 +22,7 @@ module cht_apb_regs
     input  logic       [      DOMAINS-1:0][ QUOTA_BITS-1:0] i_in_use,
     // only the fields of a first decision are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dec_t                                            i_dec5,
+    input  dec_t                                            i_dec,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                            i_init_done,
     input  logic                                            i_epoch,
@@ -281,9 +281,9 @@ module cht_apb_regs
   logic first_hit;
   logic first_miss;
 
-  assign first_valid = i_dec5.valid && i_dec5.op == OP_NEW && !i_dec5.req.is_error;
-  assign first_hit   = first_valid && i_dec5.kind inside {DEC_HIT, DEC_HIT_HOLD};
-  assign first_miss  = first_valid && i_dec5.kind inside {DEC_MISS_ALLOC, DEC_MISS_MERGE, DEC_WAIT};
+  assign first_valid = i_dec.valid && i_dec.op == OP_NEW && !i_dec.req.is_error;
+  assign first_hit   = first_valid && i_dec.kind inside {DEC_HIT, DEC_HIT_HOLD};
+  assign first_miss  = first_valid && i_dec.kind inside {DEC_MISS_ALLOC, DEC_MISS_MERGE, DEC_WAIT};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -291,7 +291,7 @@ module cht_apb_regs
       miss_r <= '0;
     end else begin
       for (int d = 0; d < DOMAINS; d++) begin
-        if (i_dec5.req.domain == owner_t'(d)) begin
+        if (i_dec.req.domain == owner_t'(d)) begin
           if (first_hit) begin
             hit_r[d] <= hit_r[d] + COUNT_BITS'(1);
           end

@@ -10,7 +10,7 @@ module cht_data_path
     // command queue
     input  logic                           i_issue,
     output logic  [$clog2(DQ_DEPTH+1)-1:0] o_dq_free,
-    input  dec_t                           i_dec5,
+    input  dec_t                           i_dec,
     input  logic                           i_mcmd_valid,
     input  mcmd_t                          i_mcmd,
 
@@ -114,7 +114,7 @@ module cht_data_path
       .i_rst_n           (i_rst_n),
       .i_issue           (i_issue),
       .o_dq_free         (o_dq_free),
-      .i_dec5            (i_dec5),
+      .i_dec             (i_dec),
       .i_mcmd_valid      (i_mcmd_valid),
       .i_mcmd            (i_mcmd),
       .o_wb_consume      (wb_consume),
@@ -199,13 +199,13 @@ module cht_data_path
   // victim address, restored in the decision cycle
   cht_dp_restore u_restore (
       .i_salt  (i_salt),
-      .i_bank  (i_dec5.bank),
-      .i_victim(i_dec5.victim),
-      .i_set   (i_dec5.set),
+      .i_bank  (i_dec.bank),
+      .i_victim(i_dec.victim),
+      .i_set   (i_dec.set),
       .o_line  (restored_line)
   );
 
-  assign wb_alloc_line  = wb_restore ? restored_line : i_dec5.req.line;
+  assign wb_alloc_line  = wb_restore ? restored_line : i_dec.req.line;
   assign o_restore_idle = !wb_restore;
 
   // writeback buffer

@@ -15,7 +15,7 @@ module cht_dp_cmdq
     // commands
     /* verilator lint_off UNUSEDSIGNAL */
     // tag and order fields of the decision are for other units
-    input dec_t  i_dec5,
+    input dec_t  i_dec,
     input logic  i_mcmd_valid,
     input mcmd_t i_mcmd,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -100,42 +100,42 @@ module cht_dp_cmdq
   endfunction
 
   // pipeline decision
-  assign victim_dirty = i_dec5.victim_valid && i_dec5.victim_dirty;
-  assign bypass_dirty = i_dec5.victim_dirty || i_dec5.line_dirty;
+  assign victim_dirty = i_dec.victim_valid && i_dec.victim_dirty;
+  assign bypass_dirty = i_dec.victim_dirty || i_dec.line_dirty;
 
   always_comb begin
     dec_cmd            = '0;
-    dec_cmd.slot       = slot_of(i_dec5.bank, i_dec5.set, i_dec5.way);
-    dec_cmd.entry      = i_dec5.entry;
+    dec_cmd.slot       = slot_of(i_dec.bank, i_dec.set, i_dec.way);
+    dec_cmd.entry      = i_dec.entry;
     dec_cmd.wb_idx     = i_wb_alloc_idx;
-    dec_cmd.id         = i_dec5.req.id;
-    dec_cmd.len        = i_dec5.req.len;
-    dec_cmd.first_half = i_dec5.req.first_half;
-    dec_cmd.wdb_slot   = i_dec5.req.wdb_slot;
+    dec_cmd.id         = i_dec.req.id;
+    dec_cmd.len        = i_dec.req.len;
+    dec_cmd.first_half = i_dec.req.first_half;
+    dec_cmd.wdb_slot   = i_dec.req.wdb_slot;
     dec_needs          = 1'b0;
     o_wb_consume       = 1'b0;
     o_wb_alloc         = 1'b0;
     o_wb_restore       = 1'b0;
-    if (i_dec5.valid) begin
-      unique case (i_dec5.kind)
+    if (i_dec.valid) begin
+      unique case (i_dec.kind)
         DEC_HIT, DEC_HIT_HOLD: begin
           dec_needs          = 1'b1;
           dec_cmd.array_read = 1'b1;
-          dec_cmd.rsp        = (i_dec5.kind == DEC_HIT);
-          dec_cmd.rsp_b      = i_dec5.req.is_write;
-          if (i_dec5.req.is_write) begin
+          dec_cmd.rsp        = (i_dec.kind == DEC_HIT);
+          dec_cmd.rsp_b      = i_dec.req.is_write;
+          if (i_dec.req.is_write) begin
             dec_cmd.wdb_read    = 1'b1;
             dec_cmd.merge       = 1'b1;
             dec_cmd.array_write = 1'b1;
             dec_cmd.wdb_free    = 1'b1;
           end else begin
-            dec_cmd.fb_write = (i_dec5.kind == DEC_HIT_HOLD);
+            dec_cmd.fb_write = (i_dec.kind == DEC_HIT_HOLD);
           end
         end
         DEC_ERR: begin
           dec_needs     = 1'b1;
           dec_cmd.rsp   = 1'b1;
-          dec_cmd.rsp_b = i_dec5.req.is_write;
+          dec_cmd.rsp_b = i_dec.req.is_write;
           dec_cmd.error = 1'b1;
         end
         DEC_PROBE_HIT: begin
@@ -245,7 +245,7 @@ module cht_dp_cmdq
 
   // pointers, counts and reservations
   assign count_nxt = count_r + COUNT_BITS'(push_dec) + COUNT_BITS'(push_mcmd) - COUNT_BITS'(pop);
-  assign rsv_nxt   = rsv_r + COUNT_BITS'(i_issue) - COUNT_BITS'(i_dec5.valid);
+  assign rsv_nxt   = rsv_r + COUNT_BITS'(i_issue) - COUNT_BITS'(i_dec.valid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -341,7 +341,7 @@ module cht_dp_cmdq
     ((COUNT_BITS + 1)'(count_r) + (COUNT_BITS + 1)'(push_dec) + (COUNT_BITS + 1)'(push_mcmd))
       <= (COUNT_BITS + 1)'(DQ_DEPTH) + (COUNT_BITS + 1)'(pop));
   a_rsv_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec5.valid |-> (rsv_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec.valid |-> (rsv_r != '0));
   a_issue_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> (o_dq_free != '0));
   a_mcmd_space :

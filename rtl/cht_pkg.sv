@@ -111,7 +111,7 @@ package cht_pkg;
   typedef logic [LINE_STRB_BITS-1:0] line_strb_t;
 
   typedef enum logic [1:0] {
-    RESP_OKAY = 2'b00,
+    RESP_OKAY   = 2'b00,
     RESP_EXOKAY = 2'b01,
     RESP_SLVERR = 2'b10,
     RESP_DECERR = 2'b11
@@ -119,8 +119,8 @@ package cht_pkg;
 
   typedef enum logic [1:0] {
     BURST_FIXED = 2'b00,
-    BURST_INCR = 2'b01,
-    BURST_WRAP = 2'b10
+    BURST_INCR  = 2'b01,
+    BURST_WRAP  = 2'b10
   } axi_burst_e;
 
   // stored tag entry
@@ -291,7 +291,8 @@ package cht_pkg;
   endfunction
 
   // tree-PLRU in heap order, a node bit of 1 points the next victim to the right half
-  function automatic logic [PLRU_BITS-1:0] plru_touch(input logic [PLRU_BITS-1:0] plru, input way_t way);
+  function automatic logic [PLRU_BITS-1:0] plru_touch(input logic [PLRU_BITS-1:0] plru,
+                                                      input way_t way);
     logic [PLRU_BITS-1:0] next;
     int unsigned node;
     next = plru;
@@ -317,13 +318,13 @@ package cht_pkg;
     low  = 0;
     span = WAYS;
     for (int level = 0; level < WAY_BITS; level++) begin
-      span     = span >> 1;
-      left_ok  = |((eligible >> low) & way_mask_t'((1 << span) - 1));
-      right_ok = |((eligible >> (low + span)) & way_mask_t'((1 << span) - 1));
-      go_right = (plru[node] && right_ok) || !left_ok;
+      span                  = span >> 1;
+      left_ok               = |((eligible >> low) & way_mask_t'((1 << span) - 1));
+      right_ok              = |((eligible >> (low + span)) & way_mask_t'((1 << span) - 1));
+      go_right              = (plru[node] && right_ok) || !left_ok;
       way[WAY_BITS-1-level] = go_right;
-      low  = go_right ? low + span : low;
-      node = 2 * node + 1 + int'(go_right);
+      low                   = go_right ? low + span : low;
+      node                  = 2 * node + 1 + int'(go_right);
     end
     return way;
   endfunction

@@ -1,15 +1,15 @@
 module cht_ram_1r1w_asap7 #(
-  parameter int unsigned DEPTH = 32,
-  parameter int unsigned WIDTH = 64,
-  localparam int unsigned ADDR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 32,
+    parameter int unsigned WIDTH = 64,
+    localparam int unsigned ADDR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic                 i_clk,
-  input  logic                 i_re,
-  input  logic [ADDR_BITS-1:0] i_raddr,
-  output logic [WIDTH-1:0]     o_rdata,
-  input  logic                 i_we,
-  input  logic [ADDR_BITS-1:0] i_waddr,
-  input  logic [WIDTH-1:0]     i_wdata
+    input  logic                 i_clk,
+    input  logic                 i_re,
+    input  logic [ADDR_BITS-1:0] i_raddr,
+    output logic [    WIDTH-1:0] o_rdata,
+    input  logic                 i_we,
+    input  logic [ADDR_BITS-1:0] i_waddr,
+    input  logic [    WIDTH-1:0] i_wdata
 );
 
   // small arrays stay in flops, larger ones go to macros to keep the cell count down
@@ -37,13 +37,13 @@ module cht_ram_1r1w_asap7 #(
     localparam int unsigned SEL_BITS = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
     localparam int unsigned PAD_BITS = COL_TILES * TILE_BITS;
 
-    logic [PAD_BITS-1:0]                wdata_pad;
-    logic [ROW_TILES-1:0][PAD_BITS-1:0] rdata_tile;
-    logic [SEL_BITS-1:0]                rsel;
-    logic [SEL_BITS-1:0]                rsel_r;
-    logic [SEL_BITS-1:0]                wsel;
-    logic [TILE_ADDR_BITS-1:0]          rrow;
-    logic [TILE_ADDR_BITS-1:0]          wrow;
+    logic [      PAD_BITS-1:0]               wdata_pad;
+    logic [     ROW_TILES-1:0][PAD_BITS-1:0] rdata_tile;
+    logic [      SEL_BITS-1:0]               rsel;
+    logic [      SEL_BITS-1:0]               rsel_r;
+    logic [      SEL_BITS-1:0]               wsel;
+    logic [TILE_ADDR_BITS-1:0]               rrow;
+    logic [TILE_ADDR_BITS-1:0]               wrow;
 
     assign wdata_pad = PAD_BITS'(i_wdata);
 
@@ -69,39 +69,39 @@ module cht_ram_1r1w_asap7 #(
       for (genvar c = 0; c < COL_TILES; c++) begin : g_col
         if (TILE_ROWS == 32) begin : g_32
           fakeregfile_32x46 u_macro (
-            .rclk      (i_clk),
-            .wclk      (i_clk),
-            .ren_in    (i_re && (rsel == SEL_BITS'(r))),
-            .raddr_in  (rrow),
-            .rdata_out (rdata_tile[r][c*TILE_BITS+:TILE_BITS]),
-            .wen_in    (i_we && (wsel == SEL_BITS'(r))),
-            .waddr_in  (wrow),
-            .wdata_in  (wdata_pad[c*TILE_BITS+:TILE_BITS]),
-            .wmask_in  ({TILE_BITS{1'b1}})
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (i_re && (rsel == SEL_BITS'(r))),
+              .raddr_in (rrow),
+              .rdata_out(rdata_tile[r][c*TILE_BITS+:TILE_BITS]),
+              .wen_in   (i_we && (wsel == SEL_BITS'(r))),
+              .waddr_in (wrow),
+              .wdata_in (wdata_pad[c*TILE_BITS+:TILE_BITS]),
+              .wmask_in ({TILE_BITS{1'b1}})
           );
         end else if (TILE_ROWS == 64) begin : g_64
           fakeregfile_64x64 u_macro (
-            .rclk      (i_clk),
-            .wclk      (i_clk),
-            .ren_in    (i_re && (rsel == SEL_BITS'(r))),
-            .raddr_in  (rrow),
-            .rdata_out (rdata_tile[r][c*TILE_BITS+:TILE_BITS]),
-            .wen_in    (i_we && (wsel == SEL_BITS'(r))),
-            .waddr_in  (wrow),
-            .wdata_in  (wdata_pad[c*TILE_BITS+:TILE_BITS]),
-            .wmask_in  ({TILE_BITS{1'b1}})
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (i_re && (rsel == SEL_BITS'(r))),
+              .raddr_in (rrow),
+              .rdata_out(rdata_tile[r][c*TILE_BITS+:TILE_BITS]),
+              .wen_in   (i_we && (wsel == SEL_BITS'(r))),
+              .waddr_in (wrow),
+              .wdata_in (wdata_pad[c*TILE_BITS+:TILE_BITS]),
+              .wmask_in ({TILE_BITS{1'b1}})
           );
         end else begin : g_128
           fakeregfile_128x64 u_macro (
-            .rclk      (i_clk),
-            .wclk      (i_clk),
-            .ren_in    (i_re && (rsel == SEL_BITS'(r))),
-            .raddr_in  (rrow),
-            .rdata_out (rdata_tile[r][c*TILE_BITS+:TILE_BITS]),
-            .wen_in    (i_we && (wsel == SEL_BITS'(r))),
-            .waddr_in  (wrow),
-            .wdata_in  (wdata_pad[c*TILE_BITS+:TILE_BITS]),
-            .wmask_in  ({TILE_BITS{1'b1}})
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (i_re && (rsel == SEL_BITS'(r))),
+              .raddr_in (rrow),
+              .rdata_out(rdata_tile[r][c*TILE_BITS+:TILE_BITS]),
+              .wen_in   (i_we && (wsel == SEL_BITS'(r))),
+              .waddr_in (wrow),
+              .wdata_in (wdata_pad[c*TILE_BITS+:TILE_BITS]),
+              .wmask_in ({TILE_BITS{1'b1}})
           );
         end
       end

@@ -24,7 +24,7 @@ module cht_salt_mgr
     input  logic                          i_walk_issue,
     // only the walk decision fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dec_t                          i_dec5
+    input  dec_t                          i_dec
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -261,10 +261,10 @@ module cht_salt_mgr
       .o_walk_bank (o_walk_bank),
       .o_walk_set  (o_walk_set),
       .i_walk_issue(i_walk_issue),
-      .i_walk_dec  (i_dec5.valid && i_dec5.kind == DEC_WALK),
-      .i_walk_clean(i_dec5.walk_clean),
-      .i_dec_bank  (i_dec5.bank),
-      .i_dec_set   (i_dec5.set)
+      .i_walk_dec  (i_dec.valid && i_dec.kind == DEC_WALK),
+      .i_walk_clean(i_dec.walk_clean),
+      .i_dec_bank  (i_dec.bank),
+      .i_dec_set   (i_dec.set)
   );
 
   // outputs
@@ -306,8 +306,13 @@ module cht_salt_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_hold && i_tag_idle && (state_r == SALT_HOLD || i_restore_idle) |=> !o_hold);
   a_epoch_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ($past(i_rst_n) && (o_epoch != $past(o_epoch))) |-> $past(commit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(
+      i_rst_n
+  ) && (o_epoch != $past(
+      o_epoch
+  ))) |-> $past(
+      commit
+  ));
   a_walk_while_walking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_valid |-> o_walking && !o_hold);
 `endif

@@ -41,7 +41,7 @@ module cht_tag_pipe
     output op_t                                         o_t4_op,
     input  mshr_view_t                                  i_mshr_view,
     output dec_t                                        o_dec4,
-    output dec_t                                        o_dec5,
+    output dec_t                                        o_dec,
     input  way_mask_t  [     DOMAINS-1:0]               i_way_mask,
     input  logic       [     DOMAINS-1:0][OCC_BITS-1:0] i_occ_cap,
     output logic       [     DOMAINS-1:0][OCC_BITS-1:0] o_occupancy
@@ -332,7 +332,7 @@ module cht_tag_pipe
     t6_state_row_r <= t5_state_row_r;
   end
 
-  assign o_dec5 = dec5_r;
+  assign o_dec  = dec5_r;
   assign o_idle = !(t1_valid_r || t2_valid_r || t3_valid_r || dec5_r.valid);
 
   // init sweep
@@ -359,7 +359,7 @@ module cht_tag_pipe
   a_decision_follows_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec4.valid == o_t4_valid);
   a_dec5_registered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_dec5 == $past(o_dec4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_dec == $past(o_dec4));
   a_sweep_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !sweep_done_r |-> !(t1_valid_r || t2_valid_r || t3_valid_r || dec5_r.valid));

@@ -27,7 +27,7 @@ module cht_up_admit
     // returns
     // only the op, kind and request fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input dec_t   i_dec5,
+    input dec_t   i_dec,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   i_release_valid,
     input owner_t i_release_domain
@@ -119,21 +119,21 @@ module cht_up_admit
   end
 
   // returns at the decision
-  assign ret_valid  = i_dec5.valid && (i_dec5.op == OP_NEW)
-                   && ((i_dec5.kind == DEC_HIT) || (i_dec5.kind == DEC_ERR) || (i_dec5.kind == DEC_MISS_MERGE));
-  assign ret_token = ret_valid && !i_dec5.req.is_error;
+  assign ret_valid  = i_dec.valid && (i_dec.op == OP_NEW)
+                   && ((i_dec.kind == DEC_HIT) || (i_dec.kind == DEC_ERR) || (i_dec.kind == DEC_MISS_MERGE));
+  assign ret_token = ret_valid && !i_dec.req.is_error;
 
   // An error held for its turn is released by its MSHR entry like any request, with its domain. It is admitted without a
   // token, so it takes one of its domain here, and the release returns it.
-  assign hold_error = i_dec5.valid && (i_dec5.op == OP_NEW) && (i_dec5.kind == DEC_ERR_HOLD) && i_dec5.req.is_error;
+  assign hold_error = i_dec.valid && (i_dec.op == OP_NEW) && (i_dec.kind == DEC_ERR_HOLD) && i_dec.req.is_error;
 
   // in-use counts
   always_comb begin
     for (int d = 0; d < DOMAINS; d++) begin
       in_use_nxt[d] = in_use_r[d]
                     + QUOTA_BITS'(i_issue && (o_part == PART_BITS'(d)))
-                    + QUOTA_BITS'(hold_error && (i_dec5.req.domain == owner_t'(d)))
-                    - QUOTA_BITS'(ret_token && (i_dec5.req.domain == owner_t'(d)))
+                    + QUOTA_BITS'(hold_error && (i_dec.req.domain == owner_t'(d)))
+                    - QUOTA_BITS'(ret_token && (i_dec.req.domain == owner_t'(d)))
                     - QUOTA_BITS'(i_release_valid && (i_release_domain == owner_t'(d)));
     end
     total_nxt = total_r + QUOTA_BITS'(i_issue) - QUOTA_BITS'(ret_valid) - QUOTA_BITS'(i_release_valid);
@@ -176,7 +176,7 @@ module cht_up_admit
     i_release_valid |-> (32'(i_release_domain) < DOMAINS));
   a_return_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ret_token || hold_error |-> (32'(i_dec5.req.domain) < DOMAINS));
+    ret_token || hold_error |-> (32'(i_dec.req.domain) < DOMAINS));
   a_part_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_part <= ERR_PART));
 
@@ -184,8 +184,8 @@ module cht_up_admit
     logic [QUOTA_BITS:0] gain;
     logic [QUOTA_BITS:0] loss;
     assign gain = (QUOTA_BITS + 1)'(in_use_r[d]) + (QUOTA_BITS + 1)'(i_issue && (o_part == PART_BITS'(d)))
-                + (QUOTA_BITS + 1)'(hold_error && (i_dec5.req.domain == owner_t'(d)));
-    assign loss = (QUOTA_BITS + 1)'(ret_token && (i_dec5.req.domain == owner_t'(d)))
+                + (QUOTA_BITS + 1)'(hold_error && (i_dec.req.domain == owner_t'(d)));
+    assign loss = (QUOTA_BITS + 1)'(ret_token && (i_dec.req.domain == owner_t'(d)))
                 + (QUOTA_BITS + 1)'(i_release_valid && (i_release_domain == owner_t'(d)));
     a_token_return :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) gain >= loss);

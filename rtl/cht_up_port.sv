@@ -65,7 +65,7 @@ module cht_up_port
     input  logic i_new_issue,
 
     // token and space returns
-    input dec_t   i_dec5,
+    input dec_t   i_dec,
     input logic   i_release_valid,
     input owner_t i_release_domain,
 
@@ -323,7 +323,7 @@ module cht_up_port
       .o_part          (win_part),
       .o_is_write      (win_write),
       .i_issue         (i_new_issue),
-      .i_dec5          (i_dec5),
+      .i_dec           (i_dec),
       .i_release_valid (i_release_valid),
       .i_release_domain(i_release_domain)
   );
@@ -350,7 +350,7 @@ module cht_up_port
       .i_tag_rsv_b (i_tag_rsv_b),
       .i_mshr_rsv_r(i_mshr_rsv_r),
       .i_mshr_rsv_b(i_mshr_rsv_b),
-      .i_dec5      (i_dec5),
+      .i_dec       (i_dec),
       .o_s_bvalid  (o_s_bvalid),
       .i_s_bready  (i_s_bready),
       .o_s_bid     (o_s_bid),

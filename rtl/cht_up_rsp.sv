@@ -20,7 +20,7 @@ module cht_up_rsp
     input  logic                   i_mshr_rsv_b,
     // only the op, kind and request direction are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dec_t                   i_dec5,
+    input  dec_t                   i_dec,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // upstream write response
@@ -78,10 +78,10 @@ module cht_up_rsp
   assign b_push = i_rsp_valid && i_rsp.is_b;
 
   // reservations a miss gives back at its decision
-  assign release_any = i_dec5.valid && ((i_dec5.op == OP_NEW) || (i_dec5.op == OP_REPLAY))
-                    && (i_dec5.kind != DEC_HIT) && (i_dec5.kind != DEC_ERR);
-  assign r_release = release_any && !i_dec5.req.is_write;
-  assign b_release = release_any && i_dec5.req.is_write;
+  assign release_any = i_dec.valid && ((i_dec.op == OP_NEW) || (i_dec.op == OP_REPLAY))
+                    && (i_dec.kind != DEC_HIT) && (i_dec.kind != DEC_ERR);
+  assign r_release = release_any && !i_dec.req.is_write;
+  assign b_release = release_any && i_dec.req.is_write;
 
   // space accounting
   always_comb begin

@@ -97,7 +97,7 @@ module tb_cht_data_path;
       .i_salt            (salt),
       .i_issue           (issue),
       .o_dq_free         (dq_free),
-      .i_dec5            (dec5),
+      .i_dec            (dec5),
       .i_mcmd_valid      (mcmd_valid),
       .i_mcmd            (mcmd),
       .o_wb_free         (wb_free),

@@ -47,7 +47,7 @@ module tb_apb_regs;
       .o_weight      (weight),
       .i_occupancy   (occupancy),
       .i_in_use      (in_use),
-      .i_dec5        (dec5),
+      .i_dec        (dec5),
       .i_init_done   (init_done),
       .i_epoch       (epoch),
       .i_walking     (walking),

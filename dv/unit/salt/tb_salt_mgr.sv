@@ -49,7 +49,7 @@ module tb_salt_mgr;
       .o_walk_bank   (walk_bank),
       .o_walk_set    (walk_set),
       .i_walk_issue  (walk_issue),
-      .i_dec5        (dec5)
+      .i_dec        (dec5)
   );
 
   tag_t       hash_tag;

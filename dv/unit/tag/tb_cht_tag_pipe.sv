@@ -101,7 +101,7 @@ module tb_cht_tag_pipe;
       .o_t4_op          (t4_op),
       .i_mshr_view      (view),
       .o_dec4           (dec4),
-      .o_dec5           (dec5),
+      .o_dec           (dec5),
       .i_way_mask       (way_mask),
       .i_occ_cap        (occ_cap),
       .o_occupancy      (occupancy)

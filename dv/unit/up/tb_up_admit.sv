@@ -37,7 +37,7 @@ module tb_up_admit;
       .o_part          (part),
       .o_is_write      (is_write),
       .i_issue         (issue),
-      .i_dec5          (dec5),
+      .i_dec          (dec5),
       .i_release_valid (release_valid),
       .i_release_domain(release_domain)
   );

@@ -133,7 +133,7 @@ module tb_up_port;
       .o_new_valid     (new_valid),
       .o_new_req       (new_req),
       .i_new_issue     (new_issue),
-      .i_dec5          (dec5),
+      .i_dec          (dec5),
       .i_release_valid (release_valid),
       .i_release_domain(release_domain),
       .o_r_free        (r_free),
