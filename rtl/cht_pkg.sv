@@ -74,7 +74,7 @@ package cht_pkg;
   localparam int unsigned WDB_SLOTS = MSHRS;
   localparam int unsigned WDB_BITS = $clog2(WDB_SLOTS);
   localparam int unsigned INGRESS_DEPTH = 4;
-  localparam int unsigned RQ_LINES = 6;
+  localparam int unsigned RQ_LINES = 8;
   localparam int unsigned BQ_DEPTH = 8;
   localparam int unsigned DQ_DEPTH = 8;
   localparam int unsigned QUOTA_BITS = MSHR_BITS + 1;
