@@ -4,6 +4,10 @@
 
 namespace cht {
 
+namespace {
+constexpr uint64_t SETTLE_CYCLES = 50;
+}  // namespace
+
 Traffic::Traffic(Bench& b, const TrafficKnobs& k) : b_(b), k_(k) {
   std::unordered_set<uint64_t> seen;
   while (int(pool.size()) < k.pool_lines) {
@@ -20,6 +24,7 @@ uint64_t Traffic::pick_line() {
 
 void Traffic::forget_outstanding() {
   use_.clear();
+  settle_start_ = NOT_SETTLING;
   epoch_++;
 }
 
@@ -134,9 +139,18 @@ void Traffic::step() {
   if (stopped_) return;
   if (k_.scan_every > 0 && since_scan_ >= k_.scan_every) {
     // let the traffic settle, then scan
+    bool quiet = h.dram.idle();
     for (int i = 0; i < h.num_requesters(); i++)
-      if (!h.requester(i).idle()) return;
-    if (!h.dram.idle()) return;
+      if (!h.requester(i).idle()) quiet = false;
+    if (!quiet) {
+      settle_start_ = NOT_SETTLING;
+      return;
+    }
+    // Wait as long as drain() does before scanning, because a line can be installed after its
+    // last response and its FILL writes the data array a cycle after the tag row.
+    if (settle_start_ == NOT_SETTLING) settle_start_ = h.cycle();
+    if (h.cycle() - settle_start_ < SETTLE_CYCLES) return;
+    settle_start_ = NOT_SETTLING;
     since_scan_ = 0;
     b_.m.scan_arrays(true);
     b_.m.check_data();

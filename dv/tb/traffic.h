@@ -54,6 +54,8 @@ class Traffic {
   int issued_ = 0, completed_ = 0, since_scan_ = 0;
   bool stopped_ = false;
   uint64_t epoch_ = 0;  // bumped on reset so stale callbacks are ignored
+  static constexpr uint64_t NOT_SETTLING = UINT64_MAX;
+  uint64_t settle_start_ = NOT_SETTLING;  // first quiet cycle of a pending scan
 };
 
 }  // namespace cht
