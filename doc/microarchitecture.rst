@@ -33,8 +33,9 @@ Module            Contents
 ================= ============================================================================================
 cht_up_port       AXI4 slave, burst checks, ingress queues per domain, write data buffer, admission, R and B
                   queues with space reservation, same-ID guard across domains
-cht_tag_pipe      op arbiter, hash stage, R tag banks and R state banks, compare, decision, bypass, init sweep,
-                  candidate-choice LFSR; contains cht_dom_alloc and 2R instances of cht_hash
+cht_tag_pipe      op arbiter, hash stage, R tag banks and R state banks, bypass, decision register, init sweep;
+                  contains cht_tag_arb, cht_tag_compare, cht_tag_decide, cht_tag_lfsr, cht_dom_alloc and 2R
+                  instances of cht_hash
 cht_dom_alloc     victim choice at FILL (way masks, occupancy caps, own-line eviction, masked tree-PLRU) and the
                   occupancy counters
 cht_hash          one Toeplitz hasher, one AND level and a XOR tree
@@ -87,18 +88,24 @@ Stages
 Cycle   Stage     Work
 ======= ========= ==============================================================================================
 0       --        AR or AW and W handshakes, request written into its ingress queue
-1       issue     admission picks a domain, the arbiter issues one op, reservations taken, op into ``t1``
-2       hash      2R Toeplitz hashers compute current and previous candidate sets, registered into ``t2``
-3       read      tag and state banks read at the sets of ``t2`` (address driven in this cycle)
-4       compare   RAM outputs, bypass, R x WAYS compare, MSHR view, decision ``dec4`` (combinational);
-                  MSHR, order tickets and the choice LFSR update at the end of this cycle
-5       act       ``dec5`` registered; tag and state writes; data path command; token and space returns;
-                  occupancy counters updated
-6       data      data array output, R queue write at the end of the cycle
-7       --        first R beat valid
+1       issue     admission picks a domain, the arbiter grants one op, op into ``hash_op_r``
+2       hash      2R Toeplitz hashers compute current and previous candidate sets, registered into ``read_set_r``;
+                  reservations and issue of cycle 1 reach the credit counts
+3       read      tag and state banks read at ``read_set_r``
+4       compare   RAM outputs with bypass, R x WAYS compare, MSHR line and WAIT CAM; hit vector, rows, CAM
+                  results and the same-line flag registered
+5       decide    rows and hit vector corrected for the decision one ahead, MSHR view checked again, decision
+                  ``decision_nxt``; MSHR entries, order tickets, the choice LFSR and the occupancy change update
+                  at the end of this cycle, and the decision is registered in ``decision_r``
+6       act       ``decision_r`` (port ``o_dec``) drives the tag and state writes, the data path command, token and
+                  space returns; occupancy counters updated
+7       data      data array output, R queue write at the end of the cycle
+8       --        first R beat valid
 ======= ========= ==============================================================================================
 
-A read hit therefore returns its first beat 7 cycles after AR acceptance, inside the 9-cycle requirement.
+A read hit therefore returns its first beat 8 cycles after AR acceptance, inside the 9-cycle requirement.
+``decision_r`` is the register that the data path fans out to its array command, so the data path adds no
+register of its own in front of the array.
 
 Arbiter
 ~~~~~~~
@@ -112,35 +119,65 @@ An op issues only when everything it can need further on is reserved:
 ====================== ======================================================================================
 Op                     Reserved at issue
 ====================== ======================================================================================
-NEW read, REPLAY read  one R queue line (``r_free >= 1``), one data command slot
-NEW write, REPLAY      one B queue entry (``b_free >= 1``), one data command slot
+NEW read, REPLAY read  one R queue line, one data command slot
+NEW write, REPLAY      one B queue entry, one data command slot
 write
 NEW error              as its direction
-FILL                   one writeback entry (``wb_free >= 1``), one data command slot
+FILL                   one writeback entry, one data command slot
 WALK                   one writeback entry, one data command slot
 PROBE_OLD              one data command slot
 ====================== ======================================================================================
 
-The MSHR file reserves response space for target service only when the free count is at least 2, and the data path
-accepts an MSHR command only when ``dq_free >= 2``. Both can then reserve in the same cycle as the arbiter without a
-combinational handshake.
+The arbiter checks only registered counts (``r_free``, ``b_free``, ``wb_free``, ``dq_free``), and its reservations
+and the issue leave it through registers (``o_rsv_r``, ``o_rsv_b``, ``o_rsv_wb``, ``o_issue``). The counts therefore
+show a reservation two cycles after its grant, and no path runs from a grant into a count. Each check is conservative
+by the arbiter's reservation of the previous cycle, which the counts do not show yet:
 
-No op issues while ``i_hold`` is set. No op issues in the cycle two after a FILL, because the FILL writes its tag row in
-that op's read cycle and the tag banks have one port.
+============= ============================================================================
+Resource      Condition to reserve
+============= ============================================================================
+R queue       ``r_free > o_rsv_r``
+B queue       ``b_free > o_rsv_b``
+writeback     ``wb_free > o_rsv_wb``
+data command  ``dq_free > o_issue``
+============= ============================================================================
+
+The MSHR file reserves response space and a data command slot for target service only when the free count is at least
+3. That covers its own command, an arbiter reservation in the same cycle and the arbiter reservation still on its way,
+so both can reserve in one cycle without a combinational handshake. The decision of stage 5 reaches the arbiter only
+through registers (MSHR entry state, credit counts and the admission counters).
+
+No op issues while ``i_hold`` is set. No op issues in the cycle three after a FILL, because the FILL writes its tag row
+in that op's read cycle and the tag banks have one port. A miss costs three issue slots (its lookup, its FILL and that
+bubble), four during a re-key walk (one more for PROBE_OLD).
 
 Bypass
 ~~~~~~
 
-Tag and state writes happen in stage 5 from ``dec5``. The op in stage 4 takes the stage-5 row of the same bank and set
-(tag row and state row) instead of its RAM output. The state banks are 1R1W, so the op in stage 4 also takes the row written
-one cycle earlier (stage 6) when it read in that write cycle. The FILL bubble removes the stage-6 case for tag rows. Every op
-therefore sees the tag and state writes of every op ahead of it, and a stream of hits to one line runs at full rate.
+Tag and state writes happen in stage 6 from ``decision_r``. An op sees the writes of the ops ahead of it as follows,
+so no op waits for a tag, valid, dirty or PLRU change of another, and a stream of hits to one line runs at full rate.
+
+============= ================================= ===================================================================
+Op ahead by   Its write                         Seen by
+============= ================================= ===================================================================
+1 cycle       decided in this op's compare      decide stage: the registered rows of the bank and set that
+              cycle, written in its decide      ``decision_r`` writes are replaced by the written rows, hit bits
+              cycle                             are masked with the corrected valid bits, and the way a FILL
+                                                installs hits when the FILL's line equals this op's line (compared
+                                                at stage 4)
+2 cycles      written in this op's compare      compare stage: ``decision_r`` rows replace the RAM output
+              cycle
+3 cycles      written in this op's read cycle   state rows: compare stage takes the row written one cycle earlier,
+                                                because a 1R1W bank returns the old row; tag rows: the FILL bubble
+                                                keeps such an op from issuing
+4 or more     landed before the read            bank read
+============= ================================= ===================================================================
 
 Decisions
 ~~~~~~~~~
 
-The compare stage forms ``dec4`` from the hit vector, the MSHR view (``mshr_view_t``) and the op. A way hits when it is
-valid, its tag matches and its epoch bit equals the epoch searched. At most one way hits.
+The decide stage forms ``decision_nxt`` from the corrected hit vector, the MSHR view (``mshr_view_t``) and the op. A way
+hits when it is valid, its tag matches and its epoch bit equals the epoch searched. At most one way hits.
 
 =============== ====================================================== =============================================
 Op              Condition                                              Decision
@@ -210,10 +247,29 @@ DRAIN       released by the pipeline, waiting for the data path to finish readin
 A line entry holds up to ``TARGETS`` (4) requests in arrival order. Target 0 is the request that allocated it. An entry
 whose target 0 is a full-line write does not read memory. From the FILL's issue on, the entry accepts no targets. An
 entry in FILLQ still accepts one and returns to READY to serve it. Its FILL request is withheld in every cycle in which
-the op at the compare stage has the entry's line, so a FILL never issues in the cycle a merge lands on its entry. An
-entry whose memory read failed still accepts targets. Its last service is held back while the compare stage holds an op
-to its line, so a request cannot join after the entry has answered its last target. A DRAIN entry is invisible to the
-line CAM.
+the NEW or REPLAY op at the decide stage found the entry in its line CAM, so a FILL never issues in the cycle a merge
+lands on its entry. An entry whose memory read failed still accepts targets. Its last service is held back in the same
+cycles, so a request cannot join after the entry has answered its last target. Ops at the read and compare stages are
+not protected by these holds. They read the entry's state again at the decide stage (see below), so one whose line's
+FILL issued in the meantime takes a WAIT, and one whose entry was closed allocates a new entry. A DRAIN entry is
+invisible to the line CAM.
+
+View at the decide stage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The line CAM, the WAIT CAM and the two lowest free entries are evaluated for the op at the compare stage and registered.
+The decision made in that same cycle updates the entries only at its end, so the decide stage corrects the registered
+results before it uses them:
+
+* The decision one ahead allocated a line entry (MISS_ALLOC) for the same line. The view takes that entry.
+* It made a NEW request WAIT on the same line. The view takes that entry as the WAIT tail.
+* It took the lowest free entry. The view takes the second lowest.
+* The line entry that the CAM found must still be live (a FILL decision or the last service of a failed fill closes
+  it), and its accepts flag and next target index are read from the entry at the decide stage.
+* The WAIT tail that the CAM found must still be in WAIT.
+
+The issue and done counters of the op's bucket are read at the decide stage. The corrected view equals a CAM of the live
+entries in the decide cycle, which an assertion (``a_view_line``, ``a_view_wait``) checks in every simulation.
 
 Targets are served from the fill buffer before the FILL, one at a time, each when it is due and its response space and a
 command slot are reserved: a read target returns the fill buffer line, a write target merges its bytes into it. A fill

@@ -12,6 +12,7 @@ rtl/cht_up_rsp.sv
 rtl/cht_up_port.sv
 rtl/cht_tag_lfsr.sv
 rtl/cht_tag_arb.sv
+rtl/cht_tag_compare.sv
 rtl/cht_tag_decide.sv
 rtl/cht_dom_alloc.sv
 rtl/cht_tag_pipe.sv

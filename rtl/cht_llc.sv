@@ -157,11 +157,13 @@ module cht_llc
   logic                                                 replay_is_probe;
   logic                                                 replay_issue;
 
-  // compare stage and decisions
-  logic                                                 t4_valid;
-  op_t                                                  t4_op;
+  // compare and decide stages, decisions
+  logic                                                 compare_valid;
+  op_t                                                  compare_op;
+  logic                                                 decide_valid;
+  op_t                                                  decide_op;
   mshr_view_t                                           mshr_view;
-  dec_t                                                 dec4;
+  dec_t                                                 dec_nxt;
   dec_t                                                 dec;
 
   // reservations
@@ -304,10 +306,12 @@ module cht_llc
       .o_issue          (op_issue),
       .i_wb_free        (wb_free),
       .o_rsv_wb         (tag_rsv_wb),
-      .o_t4_valid       (t4_valid),
-      .o_t4_op          (t4_op),
+      .o_compare_valid  (compare_valid),
+      .o_compare_op     (compare_op),
+      .o_decide_valid   (decide_valid),
+      .o_decide_op      (decide_op),
       .i_mshr_view      (mshr_view),
-      .o_dec4           (dec4),
+      .o_dec_nxt        (dec_nxt),
       .o_dec            (dec),
       .i_way_mask       (way_mask),
       .i_occ_cap        (occ_cap),
@@ -318,10 +322,12 @@ module cht_llc
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_walking         (walking),
-      .i_t4_valid        (t4_valid),
-      .i_t4_op           (t4_op),
+      .i_compare_valid   (compare_valid),
+      .i_compare_op      (compare_op),
+      .i_decide_valid    (decide_valid),
+      .i_decide_op       (decide_op),
       .o_view            (mshr_view),
-      .i_dec4            (dec4),
+      .i_dec_nxt         (dec_nxt),
       .o_fill_valid      (fill_valid),
       .o_fill_op         (fill_op),
       .i_fill_issue      (fill_issue),

@@ -5,14 +5,16 @@ module cht_mshr
     input logic i_rst_n,
     input logic i_walking,
 
-    // compare stage
-    input  logic       i_t4_valid,
+    // compare and decide stages
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the line, bucket, ticket and entry of the op are looked up
-    input  op_t        i_t4_op,
+    // only the line, bucket, ticket and entry of the ops are looked up
+    input  logic       i_compare_valid,
+    input  op_t        i_compare_op,
+    input  logic       i_decide_valid,
+    input  op_t        i_decide_op,
     /* verilator lint_on UNUSEDSIGNAL */
     output mshr_view_t o_view,
-    input  dec_t       i_dec4,
+    input  dec_t       i_dec_nxt,
 
     // tag pipeline requests
     output logic     o_fill_valid,
@@ -64,6 +66,9 @@ module cht_mshr
 
   localparam logic [7:0] AR_LEN = 8'd1;
   localparam logic [2:0] AR_SIZE = 3'd5;
+  // Two slots cover a reservation of the tag arbiter in the same cycle, and the third one it
+  // made a cycle earlier, which the counts show only a cycle late.
+  localparam int unsigned SERVE_ROOM = 3;
 
   // entry status
   logic        [     MSHRS-1:0]              free;
@@ -72,6 +77,7 @@ module cht_mshr
   logic        [     MSHRS-1:0]              accepts;
   target_idx_t [     MSHRS-1:0]              next_target;
   logic        [     MSHRS-1:0]              wait_hit;
+  logic        [     MSHRS-1:0]              waiting;
   logic        [     MSHRS-1:0]              tail;
   logic        [     MSHRS-1:0]              hazard;
   line_addr_t  [     MSHRS-1:0]              line;
@@ -110,9 +116,32 @@ module cht_mshr
 
   ticket_t     [           1:0][BUCKETS-1:0] issue_count;
   ticket_t     [           1:0][BUCKETS-1:0] done_count;
-  logic                                      t4_write;
-  bucket_t                                   t4_bucket;
-  ticket_t                                   t4_ticket;
+  logic                                      decide_write;
+  bucket_t                                   decide_bucket;
+  ticket_t                                   decide_ticket;
+
+  // line CAM of the compare stage, registered for the decide stage
+  mshr_idx_t                                 free_first;
+  mshr_idx_t                                 free_second;
+  mshr_idx_t                                 cam_line_entry;
+  mshr_idx_t                                 cam_wait_tail;
+  logic                                      same_line;
+  logic        [     MSHRS-1:0]              cam_line_hit_r;
+  mshr_idx_t                                 cam_line_entry_r;
+  logic                                      cam_wait_hit_r;
+  mshr_idx_t                                 cam_wait_tail_r;
+  mshr_idx_t                                 cam_free_first_r;
+  mshr_idx_t                                 cam_free_second_r;
+  logic                                      same_line_r;
+
+  // decision of the op one ahead
+  logic                                      ahead_valid_r;
+  op_e                                       ahead_op_r;
+  dec_e                                      ahead_kind_r;
+  mshr_idx_t                                 ahead_entry_r;
+  logic                                      ahead_alloc;
+  logic                                      ahead_wait;
+  logic                                      ahead_taken;
 
   logic                                      ar_pick_valid;
   mshr_idx_t                                 ar_pick;
@@ -144,8 +173,8 @@ module cht_mshr
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_walking         (i_walking),
-        .i_t4_line         (i_t4_op.req.line),
-        .i_dec4            (i_dec4),
+        .i_compare_line    (i_compare_op.req.line),
+        .i_dec_nxt         (i_dec_nxt),
         .i_alloc_hazard    (alloc_hazard),
         .i_wb_set_valid    (i_wb_set_valid),
         .i_wb_set_idx      (i_wb_set_idx),
@@ -170,6 +199,7 @@ module cht_mshr
         .o_accepts         (accepts[e]),
         .o_next_target     (next_target[e]),
         .o_wait_hit        (wait_hit[e]),
+        .o_waiting         (waiting[e]),
         .o_tail            (tail[e]),
         .o_hazard          (hazard[e]),
         .o_line            (line[e]),
@@ -193,18 +223,19 @@ module cht_mshr
   end
 
   // order tickets
-  assign take_ticket = i_dec4.valid && (i_dec4.op == OP_NEW) && i_dec4.first;
-  assign pipe_commit = i_dec4.valid && ((i_dec4.kind == DEC_HIT) || (i_dec4.kind == DEC_ERR));
+  assign take_ticket = i_dec_nxt.valid && (i_dec_nxt.op == OP_NEW) && i_dec_nxt.first;
+  assign pipe_commit = i_dec_nxt.valid &&
+      ((i_dec_nxt.kind == DEC_HIT) || (i_dec_nxt.kind == DEC_ERR));
 
   cht_mshr_order u_order (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_take_valid        (take_ticket),
-      .i_take_write        (i_dec4.req.is_write),
-      .i_take_bucket       (bucket_of(i_dec4.req.id)),
+      .i_take_write        (i_dec_nxt.req.is_write),
+      .i_take_bucket       (bucket_of(i_dec_nxt.req.id)),
       .i_pipe_commit_valid (pipe_commit),
-      .i_pipe_commit_write (i_dec4.req.is_write),
-      .i_pipe_commit_bucket(bucket_of(i_dec4.req.id)),
+      .i_pipe_commit_write (i_dec_nxt.req.is_write),
+      .i_pipe_commit_bucket(bucket_of(i_dec_nxt.req.id)),
       .i_mshr_commit_valid (o_mcmd_valid),
       .i_mshr_commit_write (serve_req.is_write),
       .i_mshr_commit_bucket(bucket_of(serve_req.id)),
@@ -212,63 +243,118 @@ module cht_mshr
       .o_done              (done_count)
   );
 
-  // view at the compare stage
-  assign t4_write  = i_t4_op.req.is_write;
-  assign t4_bucket = bucket_of(i_t4_op.req.id);
-  assign t4_ticket = (i_t4_op.op == OP_REPLAY) ? i_t4_op.ticket : issue_count[t4_write][t4_bucket];
-
+  // line CAM at the compare stage
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
       wait_match[e] = wait_hit[e] &&
-          !((i_t4_op.op == OP_REPLAY) && (i_t4_op.entry == mshr_idx_t'(e)));
+          !((i_compare_op.op == OP_REPLAY) && (i_compare_op.entry == mshr_idx_t'(e)));
+    end
+  end
+
+  // lowest two free entries, the decision one ahead can take the first
+  always_comb begin
+    free_first  = '0;
+    free_second = '0;
+    for (int e = MSHRS - 1; e >= 0; e--) begin
+      if (free[e]) begin
+        free_second = free_first;
+        free_first  = mshr_idx_t'(e);
+      end
     end
   end
 
   always_comb begin
-    o_view = '0;
-    o_view.line_hit = |line_hit;
-    o_view.line_accepts = |(line_hit & accepts);
-    o_view.wait_hit = |wait_match;
-    o_view.next_ticket = issue_count[t4_write][t4_bucket];
-    o_view.due = t4_ticket == done_count[t4_write][t4_bucket];
+    cam_line_entry = '0;
+    cam_wait_tail  = '0;
     for (int e = 0; e < MSHRS; e++) begin
       if (line_hit[e]) begin
-        o_view.line_entry       = o_view.line_entry | mshr_idx_t'(e);
-        o_view.line_next_target = o_view.line_next_target | next_target[e];
+        cam_line_entry = cam_line_entry | mshr_idx_t'(e);
       end
       if (wait_match[e] && tail[e]) begin
-        o_view.wait_tail = o_view.wait_tail | mshr_idx_t'(e);
-      end
-    end
-    for (int e = MSHRS - 1; e >= 0; e--) begin
-      if (free[e]) begin
-        o_view.free_entry = mshr_idx_t'(e);
+        cam_wait_tail = cam_wait_tail | mshr_idx_t'(e);
       end
     end
   end
 
-  // an entry the compare stage may merge into neither fills nor closes this cycle
-  assign claim = line_hit & {MSHRS{i_t4_valid && ((i_t4_op.op == OP_NEW) ||
-                                                 (i_t4_op.op == OP_REPLAY))}};
+  assign same_line = i_decide_valid && (i_compare_op.req.line == i_decide_op.req.line);
+
+  always_ff @(posedge i_clk) begin
+    cam_line_entry_r  <= cam_line_entry;
+    cam_wait_tail_r   <= cam_wait_tail;
+    cam_wait_hit_r    <= |wait_match;
+    cam_free_first_r  <= free_first;
+    cam_free_second_r <= free_second;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cam_line_hit_r <= '0;
+      same_line_r    <= 1'b0;
+      ahead_valid_r  <= 1'b0;
+    end else begin
+      cam_line_hit_r <= line_hit & {MSHRS{i_compare_valid}};
+      same_line_r    <= same_line;
+      ahead_valid_r  <= i_dec_nxt.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ahead_op_r    <= i_dec_nxt.op;
+    ahead_kind_r  <= i_dec_nxt.kind;
+    ahead_entry_r <= i_dec_nxt.entry;
+  end
+
+  // view at the decide stage
+  // The CAM ran a cycle ago, before the decision one ahead updated the entries. That decision
+  // is forwarded by line, and the entries the CAM found are checked again by index.
+  assign ahead_alloc = ahead_valid_r && same_line_r && (ahead_kind_r == DEC_MISS_ALLOC);
+  assign ahead_wait = ahead_valid_r && same_line_r && (ahead_op_r == OP_NEW) &&
+      (ahead_kind_r == DEC_WAIT);
+  assign ahead_taken = ahead_valid_r && (ahead_op_r == OP_NEW) &&
+      ((ahead_kind_r == DEC_MISS_ALLOC) || (ahead_kind_r == DEC_WAIT) ||
+       (ahead_kind_r == DEC_HIT_HOLD) || (ahead_kind_r == DEC_ERR_HOLD));
+
+  assign decide_write = i_decide_op.req.is_write;
+  assign decide_bucket = bucket_of(i_decide_op.req.id);
+  assign decide_ticket = (i_decide_op.op == OP_REPLAY) ? i_decide_op.ticket :
+      issue_count[decide_write][decide_bucket];
+
+  always_comb begin
+    o_view = '0;
+    o_view.line_hit = ahead_alloc || ((cam_line_hit_r != '0) && live[cam_line_entry_r]);
+    o_view.line_entry = ahead_alloc ? ahead_entry_r : cam_line_entry_r;
+    o_view.line_accepts = o_view.line_hit && accepts[o_view.line_entry];
+    o_view.line_next_target = next_target[o_view.line_entry];
+    o_view.wait_hit = ahead_wait || (cam_wait_hit_r && waiting[cam_wait_tail_r]);
+    o_view.wait_tail = ahead_wait ? ahead_entry_r : cam_wait_tail_r;
+    o_view.next_ticket = issue_count[decide_write][decide_bucket];
+    o_view.due = decide_ticket == done_count[decide_write][decide_bucket];
+    o_view.free_entry  = (ahead_taken && (ahead_entry_r == cam_free_first_r)) ?
+        cam_free_second_r : cam_free_first_r;
+  end
+
+  // an entry the decide stage may merge into neither fills nor closes this cycle
+  assign claim = cam_line_hit_r & {MSHRS{i_decide_valid && ((i_decide_op.op == OP_NEW) ||
+                                                         (i_decide_op.op == OP_REPLAY))}};
 
   // hazards of an entry allocated at this edge
   always_comb begin
     for (int k = 0; k < WB_ENTRIES; k++) begin
-      alloc_hazard[k] = (i_wb_line_valid[k] && (i_wb_line[k] == i_t4_op.req.line)) ||
+      alloc_hazard[k] = (i_wb_line_valid[k] && (i_wb_line[k] == i_decide_op.req.line)) ||
           (i_wb_set_valid && (i_wb_set_idx == wb_idx_t'(k)) &&
-           (i_wb_set_line == i_t4_op.req.line));
+           (i_wb_set_line == i_decide_op.req.line));
     end
   end
 
   // wake events
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      line_end[e] = (i_dec4.valid && (i_dec4.src_entry == mshr_idx_t'(e)) &&
-                     ((i_dec4.kind == DEC_FILL) || (i_dec4.kind == DEC_FILL_BYPASS))) ||
+      line_end[e] = (i_dec_nxt.valid && (i_dec_nxt.src_entry == mshr_idx_t'(e)) &&
+                     ((i_dec_nxt.kind == DEC_FILL) || (i_dec_nxt.kind == DEC_FILL_BYPASS))) ||
           (serve_grant[e] && !held[e] && fill_error[e] && last[e]);
-      wait_end[e] = i_dec4.valid && (i_dec4.op == OP_REPLAY) &&
-          (i_dec4.src_entry == mshr_idx_t'(e)) && (i_dec4.kind != DEC_WAIT) &&
-          (i_dec4.kind != DEC_NONE);
+      wait_end[e] = i_dec_nxt.valid && (i_dec_nxt.op == OP_REPLAY) &&
+          (i_dec_nxt.src_entry == mshr_idx_t'(e)) && (i_dec_nxt.kind != DEC_WAIT) &&
+          (i_dec_nxt.kind != DEC_NONE);
     end
   end
 
@@ -372,9 +458,9 @@ module cht_mshr
   end
 
   // target service, one due target a cycle
-  assign r_space  = i_r_free >= 2;
-  assign b_space  = i_b_free >= 2;
-  assign dq_space = i_dq_free >= 2;
+  assign r_space  = i_r_free >= ($clog2(RQ_LINES + 1))'(SERVE_ROOM);
+  assign b_space  = i_b_free >= ($clog2(BQ_DEPTH + 1))'(SERVE_ROOM);
+  assign dq_space = i_dq_free >= ($clog2(DQ_DEPTH + 1))'(SERVE_ROOM);
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
@@ -448,7 +534,18 @@ module cht_mshr
   end
 
 `ifndef SYNTHESIS
-  logic duplicate_line;
+  logic             duplicate_line;
+  logic [MSHRS-1:0] line_owner;
+  logic [MSHRS-1:0] wait_owner;
+
+  // the forwarded view against a CAM of the live entries
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      line_owner[e] = live[e] && (line[e] == i_decide_op.req.line);
+      wait_owner[e] = waiting[e] && (line[e] == i_decide_op.req.line) &&
+          !((i_decide_op.op == OP_REPLAY) && (i_decide_op.entry == mshr_idx_t'(e)));
+    end
+  end
 
   always_comb begin
     duplicate_line = 1'b0;
@@ -467,9 +564,21 @@ module cht_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_hit));
   a_wait_tail_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_t4_valid && (i_t4_op.op == OP_NEW) && o_view.wait_hit |-> $onehot(
+    i_compare_valid && (i_compare_op.op == OP_NEW) && (wait_match != '0) |-> $onehot(
       wait_match & tail
   ));
+  a_view_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide_valid |-> (o_view.line_hit == (line_owner != '0)) &&
+      (!o_view.line_hit || line_owner[o_view.line_entry]));
+  a_view_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide_valid && (i_decide_op.op == OP_NEW) |->
+      (o_view.wait_hit == (wait_owner != '0)) &&
+      (!o_view.wait_hit || (wait_owner[o_view.wait_tail] && tail[o_view.wait_tail])));
+  a_view_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide_valid && (i_decide_op.op == OP_NEW) |-> free[o_view.free_entry]);
   a_mcmd_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mcmd_valid |-> next_ticket[serve_pick] ==
@@ -498,26 +607,26 @@ module cht_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_issue |-> !hazard[fill_pick]);
   a_take_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_ticket |-> i_dec4.ticket ==
-      issue_count[i_dec4.req.is_write][bucket_of(
-      i_dec4.req.id
+    take_ticket |-> i_dec_nxt.ticket ==
+      issue_count[i_dec_nxt.req.is_write][bucket_of(
+      i_dec_nxt.req.id
   )]);
   a_alloc_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec4.valid && (i_dec4.kind == DEC_MISS_ALLOC) |->
-      i_t4_valid && (i_dec4.req.line == i_t4_op.req.line) && !o_view.line_hit);
+    i_dec_nxt.valid && (i_dec_nxt.kind == DEC_MISS_ALLOC) |->
+      i_decide_valid && (i_dec_nxt.req.line == i_decide_op.req.line) && !o_view.line_hit);
   a_convert_in_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec4.valid && (i_dec4.op == OP_REPLAY) &&
-    ((i_dec4.kind == DEC_MISS_ALLOC) || (i_dec4.kind == DEC_WAIT) ||
-     (i_dec4.kind == DEC_HIT_HOLD) || (i_dec4.kind == DEC_ERR_HOLD)) |->
-      i_dec4.entry == i_dec4.src_entry);
+    i_dec_nxt.valid && (i_dec_nxt.op == OP_REPLAY) &&
+    ((i_dec_nxt.kind == DEC_MISS_ALLOC) || (i_dec_nxt.kind == DEC_WAIT) ||
+     (i_dec_nxt.kind == DEC_HIT_HOLD) || (i_dec_nxt.kind == DEC_ERR_HOLD)) |->
+      i_dec_nxt.entry == i_dec_nxt.src_entry);
   a_new_entry_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec4.valid && (i_dec4.op == OP_NEW) &&
-    ((i_dec4.kind == DEC_MISS_ALLOC) || (i_dec4.kind == DEC_WAIT) ||
-     (i_dec4.kind == DEC_HIT_HOLD) || (i_dec4.kind == DEC_ERR_HOLD)) |->
-      free[i_dec4.entry]);
+    i_dec_nxt.valid && (i_dec_nxt.op == OP_NEW) &&
+    ((i_dec_nxt.kind == DEC_MISS_ALLOC) || (i_dec_nxt.kind == DEC_WAIT) ||
+     (i_dec_nxt.kind == DEC_HIT_HOLD) || (i_dec_nxt.kind == DEC_ERR_HOLD)) |->
+      free[i_dec_nxt.entry]);
 `endif
 
 endmodule

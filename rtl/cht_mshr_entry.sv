@@ -7,11 +7,11 @@ module cht_mshr_entry
     input logic i_rst_n,
     input logic i_walking,
 
-    // compare stage
-    input line_addr_t                  i_t4_line,
+    // compare and decide stages
+    input line_addr_t                  i_compare_line,
     /* verilator lint_off UNUSEDSIGNAL */
     // placement fields of the decision are for the arrays
-    input dec_t                        i_dec4,
+    input dec_t                        i_dec_nxt,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [WB_ENTRIES-1:0] i_alloc_hazard,
 
@@ -47,6 +47,7 @@ module cht_mshr_entry
     output logic        o_accepts,
     output target_idx_t o_next_target,
     output logic        o_wait_hit,
+    output logic        o_waiting,
     output logic        o_tail,
     output logic        o_hazard,
     output line_addr_t  o_line,
@@ -146,21 +147,21 @@ module cht_mshr_entry
   assign wb_set_hit = i_wb_set_valid && live && (line_r == i_wb_set_line);
 
   // decision decode
-  assign on_entry = i_dec4.valid && (i_dec4.entry == SELF);
-  assign on_source = i_dec4.valid && (i_dec4.src_entry == SELF);
-  assign replay = i_dec4.op == OP_REPLAY;
-  assign full_write = i_dec4.req.is_write && i_dec4.req.full_line;
+  assign on_entry = i_dec_nxt.valid && (i_dec_nxt.entry == SELF);
+  assign on_source = i_dec_nxt.valid && (i_dec_nxt.src_entry == SELF);
+  assign replay = i_dec_nxt.op == OP_REPLAY;
+  assign full_write = i_dec_nxt.req.is_write && i_dec_nxt.req.full_line;
 
   always_comb begin
-    incoming.is_write   = i_dec4.req.is_write;
-    incoming.is_error   = i_dec4.req.is_error || (i_dec4.kind == DEC_ERR_HOLD);
-    incoming.first_half = i_dec4.req.first_half;
-    incoming.len        = i_dec4.req.len;
-    incoming.full_line  = i_dec4.req.full_line;
-    incoming.id         = i_dec4.req.id;
-    incoming.domain     = i_dec4.req.domain;
-    incoming.wdb_slot   = i_dec4.req.wdb_slot;
-    incoming.ticket     = i_dec4.ticket;
+    incoming.is_write   = i_dec_nxt.req.is_write;
+    incoming.is_error   = i_dec_nxt.req.is_error || (i_dec_nxt.kind == DEC_ERR_HOLD);
+    incoming.first_half = i_dec_nxt.req.first_half;
+    incoming.len        = i_dec_nxt.req.len;
+    incoming.full_line  = i_dec_nxt.req.full_line;
+    incoming.id         = i_dec_nxt.req.id;
+    incoming.domain     = i_dec_nxt.req.domain;
+    incoming.wdb_slot   = i_dec_nxt.req.wdb_slot;
+    incoming.ticket     = i_dec_nxt.ticket;
   end
 
   assign next_target = target_r[served_r[TARGET_BITS-1:0]];
@@ -222,8 +223,8 @@ module cht_mshr_entry
     end
 
     // decisions
-    if (i_dec4.valid) begin
-      unique case (i_dec4.kind)
+    if (i_dec_nxt.valid) begin
+      unique case (i_dec_nxt.kind)
         DEC_HIT, DEC_ERR: begin
           if (replay && on_source) begin
             state_nxt = ST_RELEASE;
@@ -232,7 +233,7 @@ module cht_mshr_entry
         DEC_HIT_HOLD, DEC_ERR_HOLD: begin
           if (on_entry) begin
             state_nxt     = ST_HELD;
-            line_nxt      = i_dec4.req.line;
+            line_nxt      = i_dec_nxt.req.line;
             target_nxt[0] = incoming;
             served_nxt    = '0;
             count_nxt     = COUNT_BITS'(1);
@@ -245,9 +246,9 @@ module cht_mshr_entry
             end else begin
               state_nxt = full_write ? ST_READY : ST_MISS;
             end
-            line_nxt       = i_dec4.req.line;
-            owner_nxt      = i_dec4.req.domain;
-            dirty_nxt      = i_dec4.req.is_write;
+            line_nxt       = i_dec_nxt.req.line;
+            owner_nxt      = i_dec_nxt.req.domain;
+            dirty_nxt      = i_dec_nxt.req.is_write;
             fill_error_nxt = 1'b0;
             data_ready_nxt = full_write;
             issued_nxt     = 1'b0;
@@ -262,24 +263,24 @@ module cht_mshr_entry
             state_nxt = ST_RELEASE;
           end
           if (on_entry) begin
-            target_nxt[i_dec4.target] = incoming;
+            target_nxt[i_dec_nxt.target] = incoming;
             count_nxt = count_r + 1'b1;
-            dirty_nxt = dirty_r || i_dec4.req.is_write;
+            dirty_nxt = dirty_r || i_dec_nxt.req.is_write;
           end
         end
         DEC_WAIT: begin
           if (on_entry) begin
             if (!replay) begin
-              line_nxt      = i_dec4.req.line;
+              line_nxt      = i_dec_nxt.req.line;
               target_nxt[0] = incoming;
               tail_nxt      = 1'b1;
             end
             state_nxt     = ST_WAIT;
-            pred_nxt      = i_dec4.wait_pred;
-            pred_wait_nxt = i_dec4.wait_on_wait;
+            pred_nxt      = i_dec_nxt.wait_pred;
+            pred_wait_nxt = i_dec_nxt.wait_on_wait;
             wake_nxt      = 1'b0;
             issued_nxt    = 1'b0;
-          end else if (!replay && i_dec4.wait_on_wait && (i_dec4.wait_pred == SELF)) begin
+          end else if (!replay && i_dec_nxt.wait_on_wait && (i_dec_nxt.wait_pred == SELF)) begin
             tail_nxt = 1'b0;
           end
         end
@@ -287,8 +288,8 @@ module cht_mshr_entry
           if (on_source) begin
             state_nxt      = ST_READY;
             data_ready_nxt = 1'b1;
-            dirty_nxt      = dirty_r || i_dec4.line_dirty;
-            owner_nxt      = i_dec4.line_owner;
+            dirty_nxt      = dirty_r || i_dec_nxt.line_dirty;
+            owner_nxt      = i_dec_nxt.line_owner;
           end
         end
         DEC_PROBE_MISS: begin
@@ -371,10 +372,11 @@ module cht_mshr_entry
   // status
   assign o_free = state_r == ST_FREE;
   assign o_live = live;
-  assign o_line_hit = live && (line_r == i_t4_line);
+  assign o_line_hit = live && (line_r == i_compare_line);
   assign o_accepts = (state_r != ST_FILLING) && (count_r < COUNT_BITS'(TARGETS));
   assign o_next_target = count_r[TARGET_BITS-1:0];
-  assign o_wait_hit = (state_r == ST_WAIT) && (line_r == i_t4_line);
+  assign o_waiting = state_r == ST_WAIT;
+  assign o_wait_hit = o_waiting && (line_r == i_compare_line);
   assign o_tail = tail_r;
   assign o_hazard = |hazard_r;
   assign o_line = line_r;
@@ -428,25 +430,25 @@ module cht_mshr_entry
 `ifndef SYNTHESIS
   a_alloc_from_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    on_entry && !replay && (i_dec4.op == OP_NEW) &&
-    ((i_dec4.kind == DEC_MISS_ALLOC) || (i_dec4.kind == DEC_WAIT) ||
-     (i_dec4.kind == DEC_HIT_HOLD) || (i_dec4.kind == DEC_ERR_HOLD)) |-> state_r == ST_FREE);
+    on_entry && !replay && (i_dec_nxt.op == OP_NEW) &&
+    ((i_dec_nxt.kind == DEC_MISS_ALLOC) || (i_dec_nxt.kind == DEC_WAIT) ||
+     (i_dec_nxt.kind == DEC_HIT_HOLD) || (i_dec_nxt.kind == DEC_ERR_HOLD)) |-> state_r == ST_FREE);
   a_replay_from_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     on_source && replay |-> state_r == ST_WAIT && issued_r);
   a_merge_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    on_entry && (i_dec4.kind == DEC_MISS_MERGE) |->
-      live && (state_r != ST_FILLING) && (i_dec4.target == count_r[TARGET_BITS-1:0]) &&
+    on_entry && (i_dec_nxt.kind == DEC_MISS_MERGE) |->
+      live && (state_r != ST_FILLING) && (i_dec_nxt.target == count_r[TARGET_BITS-1:0]) &&
       (count_r < COUNT_BITS'(TARGETS)) && !(i_serve && fill_error_r && o_last) &&
       !i_fill_grant);
   a_fill_from_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    on_source && ((i_dec4.kind == DEC_FILL) || (i_dec4.kind == DEC_FILL_BYPASS)) |->
+    on_source && ((i_dec_nxt.kind == DEC_FILL) || (i_dec_nxt.kind == DEC_FILL_BYPASS)) |->
       state_r == ST_FILLING);
   a_probe_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    on_source && ((i_dec4.kind == DEC_PROBE_HIT) || (i_dec4.kind == DEC_PROBE_MISS)) |->
+    on_source && ((i_dec_nxt.kind == DEC_PROBE_HIT) || (i_dec_nxt.kind == DEC_PROBE_MISS)) |->
       state_r == ST_PROBE && issued_r);
   a_ar_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -195,7 +195,7 @@ package cht_pkg;
     DEC_WALK
   } dec_e;
 
-  // decision of one op, made at the compare stage
+  // decision of one op, made at the decide stage
   typedef struct packed {
     logic        valid;
     dec_e        kind;
@@ -220,7 +220,7 @@ package cht_pkg;
     logic        walk_clean;
   } dec_t;
 
-  // MSHR file view of the line and order bucket of the op at the compare stage
+  // MSHR file view of the line and order bucket of the op at the decide stage
   typedef struct packed {
     logic        line_hit;
     mshr_idx_t   line_entry;

@@ -30,8 +30,9 @@ module cht_tag_arb
     input  logic     [ B_FREE_BITS-1:0] i_b_free,
     input  logic     [DQ_FREE_BITS-1:0] i_dq_free,
     input  logic     [       WB_BITS:0] i_wb_free,
-    output logic                        o_issue,
+    output logic                        o_grant,
     output op_t                         o_op,
+    output logic                        o_issue,
     output logic                        o_rsv_r,
     output logic                        o_rsv_b,
     output logic                        o_rsv_wb
@@ -49,16 +50,25 @@ module cht_tag_arb
   logic                   walk_starved;
   logic                   response_op;
   logic                   response_write;
+  logic                   rsv_r;
+  logic                   rsv_b;
+  logic                   rsv_wb;
   logic [STARVE_BITS-1:0] starve_r;
+  logic                   issue_r;
+  logic                   rsv_r_r;
+  logic                   rsv_b_r;
+  logic                   rsv_wb_r;
 
   // reservations
-  assign r_ok = (i_r_free != '0);
-  assign b_ok = (i_b_free != '0);
-  assign slot_open = i_enable && !i_bubble && (i_dq_free != '0);
+  // The credit counts take the reservations a cycle late, so each check also covers the one
+  // made in the previous cycle, which the counts do not show yet.
+  assign r_ok = i_r_free > R_FREE_BITS'(rsv_r_r);
+  assign b_ok = i_b_free > B_FREE_BITS'(rsv_b_r);
+  assign slot_open = i_enable && !i_bubble && (i_dq_free > DQ_FREE_BITS'(issue_r));
   assign new_ok = i_new_valid && (i_new_req.is_write ? b_ok : r_ok);
   assign replay_ok = i_replay_valid && (i_replay_is_probe || (i_replay_op.req.is_write ? b_ok : r_ok));
-  assign fill_ok = i_fill_valid && (i_wb_free != '0);
-  assign walk_ok = i_walk_valid && (i_wb_free != '0);
+  assign fill_ok = i_fill_valid && (i_wb_free > (WB_BITS + 1)'(rsv_wb_r));
+  assign walk_ok = i_walk_valid && (i_wb_free > (WB_BITS + 1)'(rsv_wb_r));
   assign walk_starved = (starve_r == STARVE_BITS'(WALK_STARVE_SLOTS));
 
   // priority
@@ -82,7 +92,7 @@ module cht_tag_arb
     end
   end
 
-  assign o_issue = o_new_issue || o_fill_issue || o_replay_issue || o_walk_issue;
+  assign o_grant = o_new_issue || o_fill_issue || o_replay_issue || o_walk_issue;
 
   // issued op
   always_comb begin
@@ -111,9 +121,29 @@ module cht_tag_arb
   // response space
   assign response_op = o_new_issue || (o_replay_issue && !i_replay_is_probe);
   assign response_write = o_new_issue ? i_new_req.is_write : i_replay_op.req.is_write;
-  assign o_rsv_r = response_op && !response_write;
-  assign o_rsv_b = response_op && response_write;
-  assign o_rsv_wb = o_fill_issue || o_walk_issue;
+  assign rsv_r = response_op && !response_write;
+  assign rsv_b = response_op && response_write;
+  assign rsv_wb = o_fill_issue || o_walk_issue;
+
+  // reservations leave registered
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r  <= 1'b0;
+      rsv_r_r  <= 1'b0;
+      rsv_b_r  <= 1'b0;
+      rsv_wb_r <= 1'b0;
+    end else begin
+      issue_r  <= o_grant;
+      rsv_r_r  <= rsv_r;
+      rsv_b_r  <= rsv_b;
+      rsv_wb_r <= rsv_wb;
+    end
+  end
+
+  assign o_issue  = issue_r;
+  assign o_rsv_r  = rsv_r_r;
+  assign o_rsv_b  = rsv_b_r;
+  assign o_rsv_wb = rsv_wb_r;
 
   // walk starvation, counted in slots taken by other ops
   always_ff @(posedge i_clk) begin
@@ -121,7 +151,7 @@ module cht_tag_arb
       starve_r <= '0;
     end else if (!i_walk_valid || o_walk_issue) begin
       starve_r <= '0;
-    end else if (o_issue && !walk_starved) begin
+    end else if (o_grant && !walk_starved) begin
       starve_r <= starve_r + 1'b1;
     end
   end
@@ -133,17 +163,23 @@ module cht_tag_arb
   ));
   a_issue_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_issue |-> i_enable && !i_bubble && (i_dq_free != '0));
+    o_grant |-> i_enable && !i_bubble && (i_dq_free > DQ_FREE_BITS'(issue_r)));
   a_rsv_r_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsv_r |-> r_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsv_r |-> r_ok);
   a_rsv_b_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsv_b |-> b_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsv_b |-> b_ok);
   a_rsv_wb_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsv_wb |-> (i_wb_free != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsv_wb |-> (i_wb_free > (WB_BITS + 1)'(rsv_wb_r)));
+  // the counts have room for a registered reservation when it arrives
+  a_registered_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!issue_r || (i_dq_free != '0)) && (!rsv_r_r || (i_r_free != '0)) &&
+    (!rsv_b_r || (i_b_free != '0)) && (!rsv_wb_r || (i_wb_free != '0)));
   // a starved walk waiting for a writeback entry lets ops through that need none, never a fill
   a_starved_walk_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (walk_starved && walk_ok && o_issue) |-> o_walk_issue);
+    (walk_starved && walk_ok && o_grant) |-> o_walk_issue);
   a_starved_walk_before_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (walk_starved && i_walk_valid) |-> !o_fill_issue);

@@ -12,6 +12,7 @@ module cht_tag_decide
     input  index_t     [      R-1:0]             i_set,
     input  tag_entry_t [      R-1:0][  WAYS-1:0] i_tags,
     input  state_row_t [      R-1:0]             i_states,
+    input  logic       [      R-1:0][  WAYS-1:0] i_hit,
     input  mshr_view_t                           i_view,
     input  logic                                 i_alloc,
     input  bank_t                                i_alloc_bank,
@@ -29,41 +30,36 @@ module cht_tag_decide
     output logic       [DOMAINS-1:0][WAY_BITS:0] o_dec_count
 );
 
-  tag_t                            tag;
-  logic                            epoch_searched;
-  logic       [   R-1:0][WAYS-1:0] hit_vec;
-  logic                            hit_any;
-  bank_t                           hit_bank;
-  way_t                            hit_way;
-  logic                            error_new;
-  logic                            response_due;
-  dec_e                            miss_kind;
+  tag_t                  tag;
+  logic                  hit_any;
+  bank_t                 hit_bank;
+  way_t                  hit_way;
+  logic                  error_new;
+  logic                  response_due;
+  dec_e                  miss_kind;
 
-  tag_entry_t [WAYS-1:0]           walk_tags;
-  way_mask_t                       walk_valid;
-  way_mask_t                       walk_written;
-  way_mask_t                       walk_old;
-  way_mask_t                       walk_dirty;
-  way_mask_t                       walk_victim;
-  way_mask_t                       walk_inval;
+  tag_entry_t [WAYS-1:0] walk_tags;
+  way_mask_t             walk_valid;
+  way_mask_t             walk_written;
+  way_mask_t             walk_old;
+  way_mask_t             walk_dirty;
+  way_mask_t             walk_victim;
+  way_mask_t             walk_inval;
 
-  tag_entry_t [WAYS-1:0]           row_tags;
-  state_row_t                      row_state;
-  way_mask_t                       leaving;
-  way_mask_t                       way_bit;
+  tag_entry_t [WAYS-1:0] row_tags;
+  state_row_t            row_state;
+  way_mask_t             leaving;
+  way_mask_t             way_bit;
 
   assign tag = i_op.req.line[LINE_ADDR_BITS-1:INDEX_BITS];
-  assign epoch_searched = (i_op.op == OP_PROBE_OLD) ? ~i_epoch : i_epoch;
 
-  // compare
+  // hit position, at most one way hits
   always_comb begin
     hit_bank = '0;
     hit_way  = '0;
     for (int i = 0; i < R; i++) begin
       for (int w = 0; w < WAYS; w++) begin
-        hit_vec[i][w] = i_states[i].valid[w] && (i_tags[i][w].tag == tag) &&
-            (i_tags[i][w].epoch == epoch_searched);
-        if (hit_vec[i][w]) begin
+        if (i_hit[i][w]) begin
           hit_bank = hit_bank | bank_t'(i);
           hit_way  = hit_way | way_t'(w);
         end
@@ -71,7 +67,7 @@ module cht_tag_decide
     end
   end
 
-  assign hit_any = |hit_vec;
+  assign hit_any = |i_hit;
 
   // walk row
   assign walk_tags = i_tags[i_op.walk_bank];
@@ -256,7 +252,7 @@ module cht_tag_decide
 
 `ifndef SYNTHESIS
   a_one_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(hit_vec));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(i_hit));
   a_fill_not_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_valid && (i_op.op == OP_FILL)) |-> !hit_any);

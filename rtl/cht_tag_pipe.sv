@@ -37,10 +37,12 @@ module cht_tag_pipe
     output logic                                        o_issue,
     input  logic       [       WB_BITS:0]               i_wb_free,
     output logic                                        o_rsv_wb,
-    output logic                                        o_t4_valid,
-    output op_t                                         o_t4_op,
+    output logic                                        o_compare_valid,
+    output op_t                                         o_compare_op,
+    output logic                                        o_decide_valid,
+    output op_t                                         o_decide_op,
     input  mshr_view_t                                  i_mshr_view,
-    output dec_t                                        o_dec4,
+    output dec_t                                        o_dec_nxt,
     output dec_t                                        o_dec,
     input  way_mask_t  [     DOMAINS-1:0]               i_way_mask,
     input  logic       [     DOMAINS-1:0][OCC_BITS-1:0] i_occ_cap,
@@ -50,24 +52,32 @@ module cht_tag_pipe
   // issue
   logic                                         arb_enable;
   logic                                         fill_bubble;
+  logic                                         grant;
   op_t                                          issue_op;
 
-  // pipeline registers
-  logic                                         t1_valid_r;
-  op_t                                          t1_op_r;
-  logic                                         t2_valid_r;
-  op_t                                          t2_op_r;
-  index_t     [      R-1:0]                     t2_set_r;
-  logic                                         t3_valid_r;
-  op_t                                          t3_op_r;
-  index_t     [      R-1:0]                     t3_set_r;
+  // pipeline registers, named for the stage they feed
+  logic                                         hash_valid_r;
+  op_t                                          hash_op_r;
+  logic                                         read_valid_r;
+  op_t                                          read_op_r;
+  index_t     [      R-1:0]                     read_set_r;
+  logic                                         compare_valid_r;
+  op_t                                          compare_op_r;
+  index_t     [      R-1:0]                     compare_set_r;
+  logic                                         decide_valid_r;
+  op_t                                          decide_op_r;
+  index_t     [      R-1:0]                     decide_set_r;
+  tag_entry_t [      R-1:0][          WAYS-1:0] decide_tags_r;
+  state_row_t [      R-1:0]                     decide_states_r;
+  logic       [      R-1:0][          WAYS-1:0] decide_hit_r;
+  logic                                         decide_same_line_r;
 
   // hash stage
-  tag_t                                         t1_tag;
-  index_t                                       t1_index;
+  tag_t                                         hash_tag;
+  index_t                                       hash_index;
   index_t     [      R-1:0]                     hash_current;
   index_t     [      R-1:0]                     hash_previous;
-  index_t     [      R-1:0]                     t1_set;
+  index_t     [      R-1:0]                     hash_set;
 
   // banks
   logic       [      R-1:0]                     tag_rd_en;
@@ -77,13 +87,22 @@ module cht_tag_pipe
   logic       [      R-1:0]                     state_wr_en;
 
   // compare stage rows after bypass
-  tag_entry_t [      R-1:0][          WAYS-1:0] t4_tags;
-  state_row_t [      R-1:0]                     t4_states;
-  logic       [      R-1:0]                     t5_match;
-  logic       [      R-1:0]                     t6_match;
+  tag_entry_t [      R-1:0][          WAYS-1:0] compare_tags;
+  state_row_t [      R-1:0]                     compare_states;
+  logic       [      R-1:0]                     write_match;
+  logic       [      R-1:0]                     late_match;
+  logic       [      R-1:0][          WAYS-1:0] compare_hit;
+  logic                                         compare_same_line;
+
+  // decide stage rows with the write of the op one ahead
+  tag_entry_t [      R-1:0][          WAYS-1:0] decide_tags;
+  state_row_t [      R-1:0]                     decide_states;
+  logic       [      R-1:0][          WAYS-1:0] decide_hit;
+  logic       [      R-1:0]                     ahead_match;
+  logic                                         decide_epoch;
 
   // decision and allocation
-  dec_t                                         dec4;
+  dec_t                                         decision_nxt;
   logic                                         dec_tag_we;
   tag_entry_t [   WAYS-1:0]                     dec_tag_row;
   logic                                         dec_state_we;
@@ -100,16 +119,16 @@ module cht_tag_pipe
   logic                                         victim_dirty;
   tag_entry_t                                   victim;
 
-  // act stage writes
-  dec_t                                         dec5_r;
-  logic                                         t5_tag_we_r;
-  tag_entry_t [   WAYS-1:0]                     t5_tag_row_r;
-  logic                                         t5_state_we_r;
-  state_row_t                                   t5_state_row_r;
-  logic                                         t6_state_we_r;
-  bank_t                                        t6_bank_r;
-  index_t                                       t6_set_r;
-  state_row_t                                   t6_state_row_r;
+  // decision register, also the data command fan-out register, and the array writes
+  dec_t                                         decision_r;
+  logic                                         tag_we_r;
+  tag_entry_t [   WAYS-1:0]                     tag_row_r;
+  logic                                         state_we_r;
+  state_row_t                                   state_row_r;
+  logic                                         late_state_we_r;
+  bank_t                                        late_bank_r;
+  index_t                                       late_set_r;
+  state_row_t                                   late_state_row_r;
 
   // init sweep
   logic                                         sweep_done_r;
@@ -118,8 +137,8 @@ module cht_tag_pipe
   // arbiter
   assign arb_enable  = sweep_done_r && i_salts_valid && !i_hold;
 
-  // the fill in the read stage writes its tag row when an op issued now would read
-  assign fill_bubble = t2_valid_r && (t2_op_r.op == OP_FILL);
+  // the fill in the compare stage writes its tag row when an op issued now would read
+  assign fill_bubble = compare_valid_r && (compare_op_r.op == OP_FILL);
 
   cht_tag_arb u_arb (
       .i_clk            (i_clk),
@@ -144,8 +163,9 @@ module cht_tag_pipe
       .i_b_free         (i_b_free),
       .i_dq_free        (i_dq_free),
       .i_wb_free        (i_wb_free),
-      .o_issue          (o_issue),
+      .o_grant          (grant),
       .o_op             (issue_op),
+      .o_issue          (o_issue),
       .o_rsv_r          (o_rsv_r),
       .o_rsv_b          (o_rsv_b),
       .o_rsv_wb         (o_rsv_wb)
@@ -154,56 +174,64 @@ module cht_tag_pipe
   // valids
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      t1_valid_r <= 1'b0;
-      t2_valid_r <= 1'b0;
-      t3_valid_r <= 1'b0;
+      hash_valid_r    <= 1'b0;
+      read_valid_r    <= 1'b0;
+      compare_valid_r <= 1'b0;
+      decide_valid_r  <= 1'b0;
     end else begin
-      t1_valid_r <= o_issue;
-      t2_valid_r <= t1_valid_r;
-      t3_valid_r <= t2_valid_r;
+      hash_valid_r    <= grant;
+      read_valid_r    <= hash_valid_r;
+      compare_valid_r <= read_valid_r;
+      decide_valid_r  <= compare_valid_r;
     end
   end
 
   // payloads
   always_ff @(posedge i_clk) begin
-    t1_op_r  <= issue_op;
-    t2_op_r  <= t1_op_r;
-    t2_set_r <= t1_set;
-    t3_op_r  <= t2_op_r;
-    t3_set_r <= t2_set_r;
+    hash_op_r          <= issue_op;
+    read_op_r          <= hash_op_r;
+    read_set_r         <= hash_set;
+    compare_op_r       <= read_op_r;
+    compare_set_r      <= read_set_r;
+    decide_op_r        <= compare_op_r;
+    decide_set_r       <= compare_set_r;
+    decide_tags_r      <= compare_tags;
+    decide_states_r    <= compare_states;
+    decide_hit_r       <= compare_hit;
+    decide_same_line_r <= compare_same_line;
   end
 
   // hash stage
-  assign t1_tag   = t1_op_r.req.line[LINE_ADDR_BITS-1:INDEX_BITS];
-  assign t1_index = t1_op_r.req.line[INDEX_BITS-1:0];
+  assign hash_tag   = hash_op_r.req.line[LINE_ADDR_BITS-1:INDEX_BITS];
+  assign hash_index = hash_op_r.req.line[INDEX_BITS-1:0];
 
   for (genvar i = 0; i < R; i++) begin : g_cand
     cht_hash u_hash_current (
-        .i_tag (t1_tag),
+        .i_tag (hash_tag),
         .i_ks  (i_salt[i_epoch][i].ks),
         .o_hash(hash_current[i])
     );
 
     cht_hash u_hash_previous (
-        .i_tag (t1_tag),
+        .i_tag (hash_tag),
         .i_ks  (i_salt[~i_epoch][i].ks),
         .o_hash(hash_previous[i])
     );
 
     always_comb begin
-      unique case (t1_op_r.op)
-        OP_WALK:      t1_set[i] = t1_op_r.walk_set;
-        OP_PROBE_OLD: t1_set[i] = hash_previous[i] ^ i_salt[~i_epoch][i].salt_right ^ t1_index;
-        default:      t1_set[i] = hash_current[i] ^ i_salt[i_epoch][i].salt_right ^ t1_index;
+      unique case (hash_op_r.op)
+        OP_WALK:      hash_set[i] = hash_op_r.walk_set;
+        OP_PROBE_OLD: hash_set[i] = hash_previous[i] ^ i_salt[~i_epoch][i].salt_right ^ hash_index;
+        default:      hash_set[i] = hash_current[i] ^ i_salt[i_epoch][i].salt_right ^ hash_index;
       endcase
     end
   end
 
-  // banks, read from t2 and written from t5
+  // banks, read in the read stage and written from the decision register
   for (genvar i = 0; i < R; i++) begin : g_bank
-    assign tag_rd_en[i]   = t2_valid_r;
-    assign tag_wr_en[i]   = t5_tag_we_r && (dec5_r.bank == bank_t'(i));
-    assign state_wr_en[i] = !sweep_done_r || (t5_state_we_r && (dec5_r.bank == bank_t'(i)));
+    assign tag_rd_en[i]   = read_valid_r;
+    assign tag_wr_en[i]   = tag_we_r && (decision_r.bank == bank_t'(i));
+    assign state_wr_en[i] = !sweep_done_r || (state_we_r && (decision_r.bank == bank_t'(i)));
 
     cht_ram_1rw #(
         .DEPTH(SETS),
@@ -212,8 +240,8 @@ module cht_tag_pipe
         .i_clk  (i_clk),
         .i_en   (tag_rd_en[i] || tag_wr_en[i]),
         .i_we   (tag_wr_en[i]),
-        .i_addr (tag_wr_en[i] ? dec5_r.set : t2_set_r[i]),
-        .i_wdata(t5_tag_row_r),
+        .i_addr (tag_wr_en[i] ? decision_r.set : read_set_r[i]),
+        .i_wdata(tag_row_r),
         .o_rdata(tag_rdata[i])
     );
 
@@ -222,33 +250,75 @@ module cht_tag_pipe
         .WIDTH(STATE_ROW_BITS)
     ) u_state_ram (
         .i_clk  (i_clk),
-        .i_re   (t2_valid_r),
-        .i_raddr(t2_set_r[i]),
+        .i_re   (read_valid_r),
+        .i_raddr(read_set_r[i]),
         .o_rdata(state_rdata[i]),
         .i_we   (state_wr_en[i]),
-        .i_waddr(sweep_done_r ? dec5_r.set : sweep_set_r),
-        .i_wdata(sweep_done_r ? t5_state_row_r : state_row_t'('0))
+        .i_waddr(sweep_done_r ? decision_r.set : sweep_set_r),
+        .i_wdata(sweep_done_r ? state_row_r : state_row_t'('0))
     );
 
-    // bypass, the younger write first
-    assign t5_match[i] = dec5_r.valid && (dec5_r.bank == bank_t'(i)) && (dec5_r.set == t3_set_r[i]);
-    assign t6_match[i] = t6_state_we_r && (t6_bank_r == bank_t'(i)) && (t6_set_r == t3_set_r[i]);
-    assign t4_tags[i] = (t5_tag_we_r && t5_match[i]) ? t5_tag_row_r : tag_rdata[i];
+    // compare stage bypass, the younger write first
+    // The write of the decision register lands now, after this op read the banks, and the
+    // state write of the cycle before landed in the read cycle itself, which a 1R1W bank
+    // does not return.
+    assign write_match[i] = decision_r.valid && (decision_r.bank == bank_t'(i)) &&
+        (decision_r.set == compare_set_r[i]);
+    assign late_match[i] = late_state_we_r && (late_bank_r == bank_t'(i)) &&
+        (late_set_r == compare_set_r[i]);
+    assign compare_tags[i] = (tag_we_r && write_match[i]) ? tag_row_r : tag_rdata[i];
     always_comb begin
-      if (t5_state_we_r && t5_match[i]) begin
-        t4_states[i] = t5_state_row_r;
-      end else if (t6_match[i]) begin
-        t4_states[i] = t6_state_row_r;
+      if (state_we_r && write_match[i]) begin
+        compare_states[i] = state_row_r;
+      end else if (late_match[i]) begin
+        compare_states[i] = late_state_row_r;
       end else begin
-        t4_states[i] = state_rdata[i];
+        compare_states[i] = state_rdata[i];
+      end
+    end
+
+    // decide stage bypass of the op one ahead, whose decision was made as this op compared
+    assign ahead_match[i] = decision_r.valid && (decision_r.bank == bank_t'(i)) &&
+        (decision_r.set == decide_set_r[i]);
+    assign decide_tags[i] = (tag_we_r && ahead_match[i]) ? tag_row_r : decide_tags_r[i];
+    assign decide_states[i] = (state_we_r && ahead_match[i]) ? state_row_r : decide_states_r[i];
+
+    // a fill ahead replaces one way, any write ahead can only clear valid bits
+    for (genvar w = 0; w < WAYS; w++) begin : g_way
+      always_comb begin
+        if (tag_we_r && ahead_match[i] && (decision_r.way == way_t'(w))) begin
+          decide_hit[i][w] = decide_same_line_r && (decide_epoch == i_epoch);
+        end else begin
+          decide_hit[i][w] = decide_hit_r[i][w] && decide_states[i].valid[w];
+        end
       end
     end
   end
 
-  // compare and decision
-  assign o_t4_valid  = t3_valid_r;
-  assign o_t4_op     = t3_op_r;
-  assign fill_decide = t3_valid_r && (t3_op_r.op == OP_FILL);
+  // compare
+  cht_tag_compare u_compare (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (compare_valid_r),
+      .i_op    (compare_op_r),
+      .i_epoch (i_epoch),
+      .i_tags  (compare_tags),
+      .i_states(compare_states),
+      .o_hit   (compare_hit)
+  );
+
+  // a fill one ahead of this op installs its line between the compare and the decision
+  assign compare_same_line = decide_valid_r && (decide_op_r.op == OP_FILL) &&
+      (compare_op_r.op != OP_PROBE_OLD) && (compare_op_r.req.line == decide_op_r.req.line);
+
+  assign o_compare_valid = compare_valid_r;
+  assign o_compare_op = compare_op_r;
+  assign o_decide_valid = decide_valid_r;
+  assign o_decide_op = decide_op_r;
+
+  // decision
+  assign decide_epoch = (decide_op_r.op == OP_PROBE_OLD) ? ~i_epoch : i_epoch;
+  assign fill_decide = decide_valid_r && (decide_op_r.op == OP_FILL);
 
   cht_tag_lfsr u_lfsr (
       .i_clk    (i_clk),
@@ -263,10 +333,10 @@ module cht_tag_pipe
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_fill_valid  (fill_decide),
-      .i_domain      (t3_op_r.req.domain),
+      .i_domain      (decide_op_r.req.domain),
       .i_bank_draw   (bank_draw),
-      .i_tags        (t4_tags),
-      .i_states      (t4_states),
+      .i_tags        (decide_tags),
+      .i_states      (decide_states),
       .i_way_mask    (i_way_mask),
       .i_occ_cap     (i_occ_cap),
       .o_alloc       (alloc),
@@ -284,12 +354,13 @@ module cht_tag_pipe
   cht_tag_decide u_decide (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_valid       (t3_valid_r),
-      .i_op          (t3_op_r),
+      .i_valid       (decide_valid_r),
+      .i_op          (decide_op_r),
       .i_epoch       (i_epoch),
-      .i_set         (t3_set_r),
-      .i_tags        (t4_tags),
-      .i_states      (t4_states),
+      .i_set         (decide_set_r),
+      .i_tags        (decide_tags),
+      .i_states      (decide_states),
+      .i_hit         (decide_hit),
       .i_view        (i_mshr_view),
       .i_alloc       (alloc),
       .i_alloc_bank  (alloc_bank),
@@ -297,7 +368,7 @@ module cht_tag_pipe
       .i_victim_valid(victim_valid),
       .i_victim_dirty(victim_dirty),
       .i_victim      (victim),
-      .o_dec         (dec4),
+      .o_dec         (decision_nxt),
       .o_tag_we      (dec_tag_we),
       .o_tag_row     (dec_tag_row),
       .o_state_we    (dec_state_we),
@@ -307,33 +378,34 @@ module cht_tag_pipe
       .o_dec_count   (dec_count)
   );
 
-  assign o_dec4 = dec4;
+  assign o_dec_nxt = decision_nxt;
 
-  // act stage
+  // decision register and array writes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dec5_r        <= '0;
-      t5_tag_we_r   <= 1'b0;
-      t5_state_we_r <= 1'b0;
-      t6_state_we_r <= 1'b0;
+      decision_r      <= '0;
+      tag_we_r        <= 1'b0;
+      state_we_r      <= 1'b0;
+      late_state_we_r <= 1'b0;
     end else begin
-      dec5_r        <= dec4;
-      t5_tag_we_r   <= dec_tag_we;
-      t5_state_we_r <= dec_state_we;
-      t6_state_we_r <= t5_state_we_r;
+      decision_r      <= decision_nxt;
+      tag_we_r        <= dec_tag_we;
+      state_we_r      <= dec_state_we;
+      late_state_we_r <= state_we_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    t5_tag_row_r   <= dec_tag_row;
-    t5_state_row_r <= dec_state_row;
-    t6_bank_r      <= dec5_r.bank;
-    t6_set_r       <= dec5_r.set;
-    t6_state_row_r <= t5_state_row_r;
+    tag_row_r        <= dec_tag_row;
+    state_row_r      <= dec_state_row;
+    late_bank_r      <= decision_r.bank;
+    late_set_r       <= decision_r.set;
+    late_state_row_r <= state_row_r;
   end
 
-  assign o_dec  = dec5_r;
-  assign o_idle = !(t1_valid_r || t2_valid_r || t3_valid_r || dec5_r.valid);
+  assign o_dec = decision_r;
+  assign o_idle = !(hash_valid_r || read_valid_r || compare_valid_r || decide_valid_r ||
+                    decision_r.valid);
 
   // init sweep
   always_ff @(posedge i_clk) begin
@@ -352,32 +424,33 @@ module cht_tag_pipe
 
 `ifndef SYNTHESIS
   a_no_issue_in_bubble :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_issue |-> ##2 !o_issue);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_issue |-> ##3 !grant);
   a_no_issue_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_issue |-> (sweep_done_r && i_salts_valid && !i_hold));
+    grant |-> (sweep_done_r && i_salts_valid && !i_hold));
   a_decision_follows_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec4.valid == o_t4_valid);
-  a_dec5_registered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_dec == $past(o_dec4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decision_nxt.valid == decide_valid_r);
+  a_decision_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_dec == $past(decision_nxt));
   a_sweep_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !sweep_done_r |-> !(t1_valid_r || t2_valid_r || t3_valid_r || dec5_r.valid));
+    !sweep_done_r |-> !(hash_valid_r || read_valid_r || compare_valid_r || decide_valid_r ||
+                        decision_r.valid));
 
   for (genvar i = 0; i < R; i++) begin : g_check
     a_tag_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tag_rd_en[i] && tag_wr_en[i]));
 
 `ifndef CHT_ASAP7_MACROS
-    // the rows seen at compare equal the arrays with every older write applied
+    // the rows seen at the decision equal the arrays with every older write applied
     a_bypass_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      t3_valid_r |-> (t4_states[i] == ((t5_state_we_r && t5_match[i]) ? t5_state_row_r :
-        state_row_t'(g_bank[i].u_state_ram.mem[t3_set_r[i]]))));
+      decide_valid_r |-> (decide_states[i] == ((state_we_r && ahead_match[i]) ? state_row_r :
+        state_row_t'(g_bank[i].u_state_ram.mem[decide_set_r[i]]))));
     a_bypass_tag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      t3_valid_r |-> (t4_tags[i] == ((t5_tag_we_r && t5_match[i]) ? t5_tag_row_r :
-        g_bank[i].u_tag_ram.mem[t3_set_r[i]])));
+      decide_valid_r |-> (decide_tags[i] == ((tag_we_r && ahead_match[i]) ? tag_row_r :
+        g_bank[i].u_tag_ram.mem[decide_set_r[i]])));
 `endif
   end
 `endif

@@ -17,7 +17,7 @@ all: run
 
 $(OBJ)/Vtb_cht_mshr: $(RTL) $(TB)
 	mkdir -p $(OBJ)
-	verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	  -I$(ROOT)/rtl $(DEFINES) $(RTL) $(TB) --top-module tb_cht_mshr \
 	  -Mdir $(OBJ) -o Vtb_cht_mshr
 
@@ -32,6 +32,9 @@ regress:
 	$(MAKE) run SEED=5 REQUESTS=6000 PLUSARGS="+lines=4"
 	$(MAKE) run SEED=6 REQUESTS=6000 DEFINES=$(SMALL)
 	$(MAKE) run SEED=7 REQUESTS=6000 DEFINES=$(SMALL) PLUSARGS="+lines=64 +fill_max=300 +sparse"
+	$(MAKE) run SEED=8 REQUESTS=0 DEFINES=+define+CHT_R=1
+	$(MAKE) run SEED=9 REQUESTS=0 DEFINES=+define+CHT_R=2
+	$(MAKE) run SEED=10 REQUESTS=0 DEFINES=+define+CHT_R=8
 
 lint:
 	./lint.sh

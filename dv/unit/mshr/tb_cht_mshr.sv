@@ -26,10 +26,12 @@ module tb_cht_mshr;
 
   // design under test
   logic                                walking;
-  logic                                t4_valid;
-  op_t                                 t4_op;
+  logic                                compare_valid;
+  op_t                                 compare_op;
+  logic                                decide_valid;
+  op_t                                 decide_op;
   mshr_view_t                          view;
-  dec_t                                dec4;
+  dec_t                                dec_nxt;
   logic                                fill_valid;
   mshr_op_t                            fill_op;
   logic                                fill_issue;
@@ -70,10 +72,12 @@ module tb_cht_mshr;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_walking         (walking),
-      .i_t4_valid        (t4_valid),
-      .i_t4_op           (t4_op),
+      .i_compare_valid   (compare_valid),
+      .i_compare_op      (compare_op),
+      .i_decide_valid    (decide_valid),
+      .i_decide_op       (decide_op),
       .o_view            (view),
-      .i_dec4            (dec4),
+      .i_dec_nxt         (dec_nxt),
       .o_fill_valid      (fill_valid),
       .o_fill_op         (fill_op),
       .i_fill_issue      (fill_issue),
@@ -168,7 +172,7 @@ module tb_cht_mshr;
   bit         cache             [line_addr_t];
   bit         old_cache         [line_addr_t];
 
-  // stand-in pipeline stages 1..4
+  // stand-in pipeline stages 1..4 after the issue cycle, compare at 3 and decide at 4
   op_t        stage_op          [          5];
   bit         stage_valid       [          5];
   op_t        issue_op;
@@ -205,6 +209,14 @@ module tb_cht_mshr;
   bit         allow_walk = 1'b0;
   int         walk_counter = 0;
   int         ar_count               [line_addr_t];
+
+  // directed control of the stand-in arbiter and memory
+  bit         directed_arb = 1'b0;
+  int         fill_release = 0;
+  int         new_release = 0;
+  int         fixed_delay            [line_addr_t];
+  int         new_issue_cycle        [        int];
+  int         fill_issue_cycle       [line_addr_t];
 
   // stimulus coverage
   int         seen_dec               [      dec_e];
@@ -343,7 +355,7 @@ module tb_cht_mshr;
     end
   endfunction
 
-  // decision of the op at the compare stage, following the decision table
+  // decision of the op at the decide stage, following the decision table
   task automatic decide();
     op_t  op;
     dec_t d;
@@ -477,7 +489,7 @@ module tb_cht_mshr;
         d.valid = 1'b0;
       end
     endcase
-    dec4 = d;
+    dec_nxt = d;
     if (d.valid) begin
       seen_dec[d.kind] = seen_dec.exists(d.kind) ? seen_dec[d.kind] + 1 : 1;
       if (d.kind == DEC_WAIT && d.wait_on_wait) begin
@@ -575,10 +587,10 @@ module tb_cht_mshr;
     e = int'(mcmd.entry);
     serial = serial_of(mcmd.req);
     seen_mcmd[mcmd.kind] = seen_mcmd.exists(mcmd.kind) ? seen_mcmd[mcmd.kind] + 1 : 1;
-    if (dq_free < 2) begin
-      fail("command without two data command slots");
+    if (dq_free < 3) begin
+      fail("command without three data command slots");
     end
-    if (mcmd.req.is_write ? (b_free < 2 || !rsv_b || rsv_r) : (r_free < 2 || !rsv_r || rsv_b)) begin
+    if (mcmd.req.is_write ? (b_free < 3 || !rsv_b || rsv_r) : (r_free < 3 || !rsv_r || rsv_b)) begin
       fail("command without response space reserved");
     end
     if (e_state[e] == E_HELD) begin
@@ -632,7 +644,7 @@ module tb_cht_mshr;
     int serial;
     issue_valid = 1'b0;
     issue_op = '0;
-    if (fill_valid && chance(85) != 0) begin
+    if (fill_valid && cycle >= fill_release && (directed_arb || chance(85) != 0)) begin
       e = int'(fill_op.entry);
       if (e_state[e] != E_LINE || e_fill_issued[e] || e_error[e] ||
           e_served[e] != e_targets[e].size()) begin
@@ -646,13 +658,14 @@ module tb_cht_mshr;
         fail("FILL issued during a writeback of its line");
       end
       e_fill_issued[e] = 1'b1;
+      fill_issue_cycle[e_line[e]] = cycle;
       fill_issue = 1'b1;
       issue_valid = 1'b1;
       issue_op.op = OP_FILL;
       issue_op.entry = fill_op.entry;
       issue_op.req = fill_op.req;
       issue_op.fill_dirty = fill_op.fill_dirty;
-    end else if (replay_valid && chance(85) != 0) begin
+    end else if (replay_valid && (directed_arb || chance(85) != 0)) begin
       e = int'(replay_op.entry);
       replay_issue = 1'b1;
       issue_valid = 1'b1;
@@ -679,8 +692,10 @@ module tb_cht_mshr;
         e_replay_issued[e] = 1'b1;
         issue_op.op = OP_REPLAY;
       end
-    end else if (new_queue.size() > 0 && tokens < MSHRS && chance(80) != 0) begin
+    end else if (new_queue.size() > 0 && tokens < MSHRS && cycle >= new_release &&
+                 (directed_arb || chance(80) != 0)) begin
       serial = new_queue.pop_front();
+      new_issue_cycle[serial] = cycle;
       tokens++;
       peak_tokens = (tokens > peak_tokens) ? tokens : peak_tokens;
       issue_valid = 1'b1;
@@ -716,8 +731,11 @@ module tb_cht_mshr;
         fail($sformatf("AR for entry %0d not expected", e));
       end else begin
         e_ar_done[e] = 1'b1;
-        fill_events.push_back('{cycle + int'($urandom_range(fill_delay_max, fill_delay_min)),
-                              mshr_idx_t'(e), (chance(fill_error_pct) != 0)});
+        fill_events.push_back('{cycle + (fixed_delay.exists(
+                              line
+                              ) ? fixed_delay[line] : int'($urandom_range(
+                              fill_delay_max, fill_delay_min
+                              ))), mshr_idx_t'(e), (chance(fill_error_pct) != 0)});
       end
       if (ar_count.exists(line)) begin
         ar_count[line]++;
@@ -864,24 +882,26 @@ module tb_cht_mshr;
     end
     stage_op[1] = issue_op;
     stage_valid[1] = issue_valid;
-    t4_valid = stage_valid[4];
-    t4_op = stage_valid[4] ? stage_op[4] : '0;
-    dec4 = '0;
+    compare_valid = stage_valid[3];
+    compare_op = stage_valid[3] ? stage_op[3] : '0;
+    decide_valid = stage_valid[4];
+    decide_op = stage_valid[4] ? stage_op[4] : '0;
+    dec_nxt = '0;
     fill_issue = 1'b0;
     replay_issue = 1'b0;
     done_snap = tb_done;
 
     #1;
-    if (t4_valid) begin
+    if (decide_valid) begin
       decide();
     end
     if (mcmd_valid) begin
       check_mcmd();
     end
-    if (dec4.valid && mcmd_valid && (dec4.kind == DEC_HIT || dec4.kind == DEC_ERR) &&
-        dec4.req.is_write == mcmd.req.is_write &&
+    if (dec_nxt.valid && mcmd_valid && (dec_nxt.kind == DEC_HIT || dec_nxt.kind == DEC_ERR) &&
+        dec_nxt.req.is_write == mcmd.req.is_write &&
         bucket_of(
-            dec4.req.id
+            dec_nxt.req.id
         ) == bucket_of(
             mcmd.req.id
         )) begin
@@ -1133,6 +1153,136 @@ module tb_cht_mshr;
     end
   endtask
 
+  // design-review case: partial writes issued one to three cycles before and after the FILL pick
+  // of their line, and four and five cycles before it
+  task automatic directed_fill_pick_race();
+    int         offsets [8] = '{-5, -4, -3, -2, -1, 1, 2, 3};
+    int         r;
+    int         w;
+    int         start;
+    int         s_cycle;
+    int         f_cycle;
+    line_addr_t line;
+    dec_e       expected;
+    directed_arb = 1'b1;
+    foreach (offsets[k]) begin
+      line = line_addr_t'(64'h4000 + k);
+      cache.delete();
+      fill_release = 1 << 30;
+      new_release = 0;
+      submit(1'b0, 1'b0, 2, line, 0, r);
+      wait_decided(r, DEC_MISS_ALLOC, "race read");
+      start = cycle;
+      while (!(fill_valid && fill_op.req.line == line)) begin
+        tick();
+        if (cycle - start > 400) begin
+          $fatal(1, "race: no FILL request for line %h", line);
+        end
+      end
+      w = make_request(1'b1, 1'b0, 1'b0, 3, line, 1);
+      if (offsets[k] < 0) begin
+        new_queue.push_back(w);
+        while (!new_issue_cycle.exists(w)) begin
+          tick();
+        end
+        s_cycle = new_issue_cycle[w];
+        fill_release = s_cycle - offsets[k];
+        while (!fill_issue_cycle.exists(line)) begin
+          tick();
+        end
+        f_cycle = fill_issue_cycle[line];
+        if (offsets[k] >= -3 && f_cycle != s_cycle - offsets[k]) begin
+          fail($sformatf("race %0d: FILL issued %0d cycles after the write", offsets[k],
+                         f_cycle - s_cycle));
+        end
+      end else begin
+        new_release = 1 << 30;
+        fill_release = 0;
+        while (!fill_issue_cycle.exists(line)) begin
+          tick();
+        end
+        f_cycle = fill_issue_cycle[line];
+        new_release = f_cycle + offsets[k];
+        new_queue.push_back(w);
+        while (!new_issue_cycle.exists(w)) begin
+          tick();
+        end
+        s_cycle = new_issue_cycle[w];
+        if (s_cycle != f_cycle + offsets[k]) begin
+          fail($sformatf("race %0d: write issued %0d cycles after the FILL", offsets[k],
+                         s_cycle - f_cycle));
+        end
+      end
+
+      // A write decides four cycles after its issue. One that decides before the FILL pick
+      // merges, one between the pick and the FILL's decision waits, and one after it hits.
+      if (offsets[k] > 0) begin
+        expected = DEC_HIT;
+      end else if (offsets[k] > -4) begin
+        expected = DEC_WAIT;
+      end else begin
+        expected = DEC_MISS_MERGE;
+      end
+      wait_decided(w, expected, $sformatf("race %0d", offsets[k]));
+      fill_release = 0;
+      new_release  = 0;
+      run_until_quiet($sformatf("race %0d", offsets[k]));
+      if (!recs[r].responded || !recs[w].responded) begin
+        fail($sformatf("race %0d: a response is missing", offsets[k]));
+      end
+      fill_issue_cycle.delete();
+    end
+    directed_arb = 1'b0;
+  endtask
+
+  // design-review case: a same-ID hit held in a lower entry than the miss it waits for
+  task automatic directed_held_hit_lower_entry();
+    int         a;
+    int         m;
+    int         h;
+    int         ea;
+    int         em;
+    int         eh;
+    int         start;
+    line_addr_t la = line_addr_t'(64'h5000);
+    line_addr_t lm = line_addr_t'(64'h5001);
+    line_addr_t lh = line_addr_t'(64'h5002);
+    directed_arb = 1'b1;
+    order_log.delete();
+    cache.delete();
+    fixed_delay[la] = 6;
+    fixed_delay[lm] = 300;
+    submit(1'b0, 1'b0, 11, la, 0, a);
+    wait_decided(a, DEC_MISS_ALLOC, "held hit: first miss");
+    ea = line_entry_of(la);
+    submit(1'b0, 1'b0, 7, lm, 1, m);
+    wait_decided(m, DEC_MISS_ALLOC, "held hit: same-ID miss");
+    em = line_entry_of(lm);
+    start = cycle;
+    while (e_state[ea] != E_FREE) begin
+      tick();
+      if (cycle - start > 200) begin
+        $fatal(1, "held hit: entry %0d never freed", ea);
+      end
+    end
+    cache[lh] = 1'b0;
+    submit(1'b0, 1'b0, 7, lh, 2, h);
+    wait_decided(h, DEC_HIT_HOLD, "held hit: same-ID hit");
+    eh = -1;
+    for (int e = 0; e < MSHRS; e++) begin
+      if (e_state[e] == E_HELD && e_serial[e] == h) begin
+        eh = e;
+      end
+    end
+    if (eh < 0 || eh >= em) begin
+      fail($sformatf("held hit: hit held in entry %0d, miss in %0d", eh, em));
+    end
+    run_until_quiet("held hit");
+    expect_order('{m, h}, "held hit");
+    fixed_delay.delete();
+    directed_arb = 1'b0;
+  endtask
+
   initial begin
     int seed;
     int count;
@@ -1158,9 +1308,11 @@ module tb_cht_mshr;
     tb_issue = '{default: 0};
     tb_done = '{default: 0};
     walking = 1'b0;
-    t4_valid = 1'b0;
-    t4_op = '0;
-    dec4 = '0;
+    compare_valid = 1'b0;
+    compare_op = '0;
+    decide_valid = 1'b0;
+    decide_op = '0;
+    dec_nxt = '0;
     fill_issue = 1'b0;
     replay_issue = 1'b0;
     arready = 1'b0;
@@ -1198,6 +1350,8 @@ module tb_cht_mshr;
     fill_delay_max = 40;
     directed_two_domains(1'b0);
     directed_two_domains(1'b1);
+    directed_fill_pick_race();
+    directed_held_hit_lower_entry();
 
     // random traffic
     fill_error_pct = 6;
@@ -1235,17 +1389,17 @@ module tb_cht_mshr;
              seen_walks, seen_fill_errors, seen_wb_sets, seen_wait_on_wait, seen_rewait);
     for (dec_e k = DEC_HIT; k <= DEC_PROBE_MISS; k = dec_e'(int'(k) + 1)) begin
       $display("  %-16s %0d", k.name(), seen_dec.exists(k) ? seen_dec[k] : 0);
-      if (!seen_dec.exists(k)) begin
+      if (count > 0 && !seen_dec.exists(k)) begin
         fail($sformatf("decision %s never exercised", k.name()));
       end
     end
     for (mcmd_e k = MCMD_SERVE_READ; k <= MCMD_PUSH_ERR; k = mcmd_e'(int'(k) + 1)) begin
       $display("  %-16s %0d", k.name(), seen_mcmd.exists(k) ? seen_mcmd[k] : 0);
-      if (!seen_mcmd.exists(k)) begin
+      if (count > 0 && !seen_mcmd.exists(k)) begin
         fail($sformatf("command %s never exercised", k.name()));
       end
     end
-    if (!$test$plusargs(
+    if (count > 0 && !$test$plusargs(
             "sparse"
         ) && (seen_walks == 0 || seen_fill_errors == 0 || seen_wb_sets == 0 ||
               seen_wait_on_wait == 0 || seen_rewait == 0)) begin

@@ -53,11 +53,13 @@ module tb_cht_tag_pipe;
   logic                                        issue;
   logic       [       WB_BITS:0]               wb_free;
   logic                                        rsv_wb;
-  logic                                        t4_valid;
-  op_t                                         t4_op;
+  logic                                        compare_valid;
+  op_t                                         compare_op;
+  logic                                        decide_valid;
+  op_t                                         decide_op;
   mshr_view_t                                  view;
-  dec_t                                        dec4;
-  dec_t                                        dec5;
+  dec_t                                        dec_nxt;
+  dec_t                                        dec;
   way_mask_t  [     DOMAINS-1:0]               way_mask;
   logic       [     DOMAINS-1:0][OCC_BITS-1:0] occ_cap;
   logic       [     DOMAINS-1:0][OCC_BITS-1:0] occupancy;
@@ -97,11 +99,13 @@ module tb_cht_tag_pipe;
       .o_issue          (issue),
       .i_wb_free        (wb_free),
       .o_rsv_wb         (rsv_wb),
-      .o_t4_valid       (t4_valid),
-      .o_t4_op          (t4_op),
+      .o_compare_valid  (compare_valid),
+      .o_compare_op     (compare_op),
+      .o_decide_valid   (decide_valid),
+      .o_decide_op      (decide_op),
       .i_mshr_view      (view),
-      .o_dec4           (dec4),
-      .o_dec           (dec5),
+      .o_dec_nxt        (dec_nxt),
+      .o_dec            (dec),
       .i_way_mask       (way_mask),
       .i_occ_cap        (occ_cap),
       .o_occupancy      (occupancy)
@@ -138,7 +142,11 @@ module tb_cht_tag_pipe;
   // arbiter reference
   int                           cycle;
   int                           release_cycle;
-  bit                           fill_ago       [          2];
+  bit                           fill_ago       [          3];
+  bit                           prev_issue;
+  bit                           prev_rsv_r;
+  bit                           prev_rsv_b;
+  bit                           prev_rsv_wb;
   int                           starve;
   bit                           random_free;
   bit                           prev_dec_valid;
@@ -554,11 +562,12 @@ module tb_cht_tag_pipe;
     bit r_ok;
     bit b_ok;
     bit wb_ok;
-    r_ok = r_free != 0;
-    b_ok = b_free != 0;
-    wb_ok = wb_free != 0;
-    open = (cycle >= release_cycle + int'(SETS)) && salts_valid && !hold && dq_free != 0 &&
-        !fill_ago[1];
+    // each count shows the reservations of the previous cycle one cycle late
+    r_ok = r_free > prev_rsv_r;
+    b_ok = b_free > prev_rsv_b;
+    wb_ok = wb_free > prev_rsv_wb;
+    open = (cycle >= release_cycle + int'(SETS)) && salts_valid && !hold &&
+        dq_free > prev_issue && !fill_ago[2];
     exp_new = 0;
     exp_fill = 0;
     exp_replay = 0;
@@ -592,17 +601,22 @@ module tb_cht_tag_pipe;
     walk_bank = walk_valid ? walk_q[0].bank : '0;
     walk_set = walk_valid ? walk_q[0].set : '0;
     if (random_free) begin
+      // a count never drops below the reservation still arriving at it
       r_free  = ($urandom_range(3) == 0) ? '0 : R_FREE_BITS'($urandom_range(RQ_LINES, 1));
       b_free  = ($urandom_range(3) == 0) ? '0 : B_FREE_BITS'($urandom_range(BQ_DEPTH, 1));
       dq_free = ($urandom_range(7) == 0) ? '0 : DQ_FREE_BITS'($urandom_range(DQ_DEPTH, 1));
       wb_free = ($urandom_range(3) == 0) ? '0 : (WB_BITS + 1)'($urandom_range(WB_ENTRIES, 1));
+      r_free  = (prev_rsv_r && r_free == '0) ? R_FREE_BITS'(1) : r_free;
+      b_free  = (prev_rsv_b && b_free == '0) ? B_FREE_BITS'(1) : b_free;
+      dq_free = (prev_issue && dq_free == '0) ? DQ_FREE_BITS'(1) : dq_free;
+      wb_free = (prev_rsv_wb && wb_free == '0) ? (WB_BITS + 1)'(1) : wb_free;
     end else begin
       r_free  = R_FREE_BITS'(RQ_LINES);
       b_free  = B_FREE_BITS'(BQ_DEPTH);
       dq_free = DQ_FREE_BITS'(DQ_DEPTH);
       wb_free = (WB_BITS + 1)'(WB_ENTRIES);
     end
-    view = t4_valid ? view_of(t4_op) : '0;
+    view = decide_valid ? view_of(decide_op) : '0;
   endtask
 
   // outputs of this cycle, sampled before the edge
@@ -627,38 +641,58 @@ module tb_cht_tag_pipe;
       fail("idle flag");
     end
 
-    // dec5 is dec4 one cycle later
-    if (dec5.valid != prev_dec_valid || (prev_dec_valid && dec5 != prev_dec)) begin
-      fail("dec5 differs from the previous dec4");
+    // the decision register holds the decision of the previous cycle
+    if (dec.valid != prev_dec_valid || (prev_dec_valid && dec != prev_dec)) begin
+      fail("decision register differs from the previous decision");
     end
-    prev_dec_valid = dec4.valid;
-    prev_dec = dec4;
+    prev_dec_valid = dec_nxt.valid;
+    prev_dec = dec_nxt;
+
+    // registered issue and reservations of the previous cycle
+    if (issue != prev_issue || rsv_r != prev_rsv_r || rsv_b != prev_rsv_b || rsv_wb != prev_rsv_wb)
+    begin
+      fail($sformatf(
+           "registered issue and reservations %b%b%b%b expected %b%b%b%b",
+           issue,
+           rsv_r,
+           rsv_b,
+           rsv_wb,
+           prev_issue,
+           prev_rsv_r,
+           prev_rsv_b,
+           prev_rsv_wb
+           ));
+    end
 
     // decision
-    if (dec4.valid) begin
+    if (dec_nxt.valid) begin
       if (flight.size() == 0) begin
         fail("decision without an op");
       end else begin
         flight_t f;
         f = flight.pop_front();
-        if (cycle != f.cycle + 3) begin
+        if (cycle != f.cycle + 4) begin
           fail($sformatf("decision %0d cycles after issue", cycle - f.cycle));
         end
-        if (!t4_valid || t4_op != f.op) begin
+        if (!decide_valid || decide_op != f.op) begin
+          fail("decide stage op");
+        end
+        if (flight.size() != 0 && flight[0].cycle == f.cycle + 1 &&
+            (!compare_valid || compare_op != flight[0].op)) begin
           fail("compare stage op");
         end
-        model_decide(f.op, view, dec4);
+        model_decide(f.op, view, dec_nxt);
         decisions++;
-        kind_count[int'(dec4.kind)]++;
-        last_dec = dec4;
-        decided.push_back(dec4);
+        kind_count[int'(dec_nxt.kind)]++;
+        last_dec = dec_nxt;
+        decided.push_back(dec_nxt);
         if (f.op.op == OP_NEW) begin
           ticket_count++;
           free_count++;
         end
       end
-    end else if (t4_valid) begin
-      fail("compare stage without a decision");
+    end else if (decide_valid) begin
+      fail("decide stage without a decision");
     end
 
     // issue
@@ -681,20 +715,12 @@ module tb_cht_tag_pipe;
            wb_free
            ));
     end
-    if (issue != (exp_new || exp_fill || exp_replay || exp_walk)) begin
-      fail("issue flag");
-    end
-    if (rsv_r != ((exp_new && !new_req.is_write) ||
-                  (exp_replay && !replay_is_probe && !replay_op.req.is_write))) begin
-      fail("r reservation");
-    end
-    if (rsv_b != ((exp_new && new_req.is_write) ||
-                  (exp_replay && !replay_is_probe && replay_op.req.is_write))) begin
-      fail("b reservation");
-    end
-    if (rsv_wb != (exp_fill || exp_walk)) begin
-      fail("writeback reservation");
-    end
+    prev_issue = exp_new || exp_fill || exp_replay || exp_walk;
+    prev_rsv_r = (exp_new && !new_req.is_write) ||
+        (exp_replay && !replay_is_probe && !replay_op.req.is_write);
+    prev_rsv_b = (exp_new && new_req.is_write) ||
+        (exp_replay && !replay_is_probe && replay_op.req.is_write);
+    prev_rsv_wb = exp_fill || exp_walk;
 
     op = '0;
     if (exp_new) begin
@@ -728,6 +754,7 @@ module tb_cht_tag_pipe;
     end
 
     // fill history for the tag write bubble
+    fill_ago[2] = fill_ago[1];
     fill_ago[1] = fill_ago[0];
     fill_ago[0] = exp_fill;
 
@@ -1137,13 +1164,28 @@ module tb_cht_tag_pipe;
     check_arrays();
   endtask
 
-  // design-review case one, every op one cycle behind a fill of its set
+  // misses to lines outside every watched row, so an op issues that many cycles after the one
+  // queued ahead of them
+  task automatic push_fillers(int gap);
+    line_addr_t line;
+    for (int k = 1; k < gap && k < 3; k++) begin
+      do begin
+        line = {tag_t'({$urandom, $urandom}), index_t'($urandom)};
+      end while (resident(
+          line
+      ));
+      new_q.push_back(make_req(line, 1'b0, '0));
+    end
+  endtask
+
+  // design-review case one, every op one, two and four cycles behind a fill of its set
   task automatic test_fill_hazard();
     index_t     key;
     int         bank;
     line_addr_t fill_line;
     line_addr_t second_line;
     line_addr_t victim;
+    int         gaps        [3] = '{1, 2, 4};
     $display("test fill hazards");
     key = hot_key;
     load_salts(1'b1);
@@ -1154,25 +1196,30 @@ module tb_cht_tag_pipe;
       bank = $urandom_range(R - 1);
       load_seed(seed_for_bank(bank, 4));
 
-      // hit on the filled line one cycle after its fill
-      fill_line = fresh_line(int'(epoch), key);
-      fill_q.push_back(make_fill(fill_line, round[0], owner_t'(round % DOMAINS)));
-      new_q.push_back(make_req(fill_line, round[1], owner_t'(1)));
-      drain();
-      expect_kind(OP_NEW, fill_line, DEC_HIT);
-      if (issue_cycle(OP_NEW, fill_line) != issue_cycle(OP_FILL, fill_line) + 1) begin
-        fail("hit not one cycle behind the fill");
-      end
+      // hit on the filled line and miss on its victim one, two and four cycles after the fill,
+      // the third cycle being the tag write bubble
+      foreach (gaps[g]) begin
+        load_seed(seed_for_bank(bank, 2));
+        fill_line = fresh_line(int'(epoch), key);
+        fill_q.push_back(make_fill(fill_line, round[0], owner_t'(round % DOMAINS)));
+        push_fillers(gaps[g]);
+        new_q.push_back(make_req(fill_line, round[1], owner_t'(1)));
+        drain();
+        expect_kind(OP_NEW, fill_line, DEC_HIT);
+        if (issue_cycle(OP_NEW, fill_line) != issue_cycle(OP_FILL, fill_line) + gaps[g]) begin
+          fail($sformatf("hit not %0d cycles behind the fill", gaps[g]));
+        end
 
-      // miss on the victim one cycle after the fill
-      victim = next_victim(bank, key);
-      fill_line = fresh_line(int'(epoch), key);
-      fill_q.push_back(make_fill(fill_line, 1'b0, owner_t'(round % DOMAINS)));
-      new_q.push_back(make_req(victim, 1'b0, owner_t'(1)));
-      drain();
-      expect_kind(OP_NEW, victim, DEC_MISS_ALLOC);
-      if (issue_cycle(OP_NEW, victim) != issue_cycle(OP_FILL, fill_line) + 1) begin
-        fail("victim miss not one cycle behind the fill");
+        victim = next_victim(bank, key);
+        fill_line = fresh_line(int'(epoch), key);
+        fill_q.push_back(make_fill(fill_line, 1'b0, owner_t'(round % DOMAINS)));
+        push_fillers(gaps[g]);
+        new_q.push_back(make_req(victim, 1'b0, owner_t'(1)));
+        drain();
+        expect_kind(OP_NEW, victim, DEC_MISS_ALLOC);
+        if (issue_cycle(OP_NEW, victim) != issue_cycle(OP_FILL, fill_line) + gaps[g]) begin
+          fail($sformatf("victim miss not %0d cycles behind the fill", gaps[g]));
+        end
       end
 
       // back-to-back fills to one set, then hits on both and a replay of the second victim
@@ -1409,7 +1456,11 @@ module tb_cht_tag_pipe;
     hot_key = index_t'($urandom);
     cycle = 0;
     release_cycle = 1 << 30;
-    fill_ago = '{0, 0};
+    fill_ago = '{0, 0, 0};
+    prev_issue = 0;
+    prev_rsv_r = 0;
+    prev_rsv_b = 0;
+    prev_rsv_wb = 0;
     starve = 0;
     prev_dec_valid = 0;
     random_free = 0;
