@@ -76,24 +76,41 @@ Ordering
 =========================================================== ================================================
 Requests                                                    Outcome
 =========================================================== ================================================
-same direction, same ID                                     responses in request order
-same direction, IDs equal in bits [3:0]                     responses in request order (the block orders by
-                                                            ``ID[3:0]``, which AXI allows)
-same direction, different ``ID[3:0]``                       any order
+same direction, same ID, any domains                        responses in request order
+same direction, different IDs                               any order
 read and write, any IDs                                     any order
 two requests to one line, any IDs, domains or directions    performed in one order, the order in which the
                                                             block decides them; a read returns every write
                                                             performed before it and none after
 =========================================================== ================================================
 
-A read that follows the B response of a write to the same line returns that write's data. Two requests to one line
-from the same direction and ``ID[3:0]`` are performed in arrival order. A read and a write to one line
-that are both outstanding may be performed in either order. Two writes to one line that are both outstanding may be
-performed in either order, and the bytes that both set come from the one performed last.
+Request order is the order of the AR or AW handshakes, and the ID is the full 8-bit AxID. A read that follows the B
+response of a write to the same line returns that write's data. Two requests to one line from the same direction and ID
+are performed in arrival order. A read and a write to one line that are both outstanding may be performed in either
+order. Two writes to one line that are both outstanding may be performed in either order, and the bytes that both set
+come from the one performed last.
 
-The port does not accept a request whose direction and ``ID[3:0]`` match a request still waiting for admission from
-another domain, or, for an erroneous request, from a legal one. The request waits on its channel until the earlier ones
-are admitted.
+The block tracks outstanding IDs in a table per direction. An ID is outstanding from the admission of its first request
+until its last response has left. Each domain has its own partition of ``ORDER_IDS`` entries per direction, and
+erroneous requests have a partition of ``ERR_IDS`` entries.
+
+================ ======= ==========================================================
+Parameter        Value   Meaning
+================ ======= ==========================================================
+``ORDER_IDS``    4       outstanding IDs per domain and direction
+``ERR_IDS``      2       outstanding IDs of erroneous requests per direction
+================ ======= ==========================================================
+
+A request whose ID is already outstanding, in any partition, joins that ID and needs no new entry. A request whose ID is
+not outstanding needs a free entry in its own partition. While that partition is full the request is not ready and
+waits at the head of its queue, and the other domains are admitted as usual. An entry counts the requests of its ID that
+have been admitted and whose responses have not yet entered the R or B queue, so it is never freed between a request's
+admission and its lookup. It is freed when that count reaches zero, and a request of the same ID admitted in that cycle
+keeps it.
+
+The port does not accept a request whose direction and ID match a request still waiting for admission in another
+queue. Each domain has a queue per direction, and so do erroneous requests. The request waits on its channel until the
+earlier one has been admitted.
 
 Flow control
 ~~~~~~~~~~~~
@@ -111,8 +128,9 @@ figures in the README are measured under that assumption.
 Timing
 ~~~~~~
 
-Outside a re-key, with the R channel ready and no older request waiting in the same bucket, a read hit returns its first
-beat 7 cycles after the AR handshake (cycle 0). The R channel can be 100% busy with read hits.
+Outside a re-key, with the R channel ready and no older read of the same ID waiting, a read hit returns its first beat
+at most 9 cycles after the AR handshake (cycle 0). The present pipeline returns it after 7 cycles. The R channel can be
+100% busy with read hits.
 
 Downstream port
 ---------------

@@ -31,8 +31,8 @@ Units
 ================= ============================================================================================
 Module            Contents
 ================= ============================================================================================
-cht_up_port       AXI4 slave, burst checks, ingress queues per domain, write data buffer, admission, R and B
-                  queues with space reservation, same-ID guard across domains
+cht_up_port       AXI4 slave, burst checks, ingress queues per domain, order tables per direction, write data
+                  buffer, admission, R and B queues with space reservation, same-ID guard across domains
 cht_tag_pipe      op arbiter, hash stage, R tag banks and R state banks, compare, decision, bypass, init sweep,
                   candidate-choice LFSR; contains cht_dom_alloc and 2R instances of cht_hash
 cht_dom_alloc     victim choice at FILL (way masks, occupancy caps, own-line eviction, masked tree-PLRU) and the
@@ -76,6 +76,41 @@ both of its words are drawn again. The candidate-choice LFSR seed follows as one
 The candidate-choice LFSR is a 32-bit Galois LFSR with polynomial ``x^32 + x^22 + x^2 + x + 1``. One step is
 ``s = s[0] ? (s >> 1) ^ 32'h80200003 : s >> 1``. Each FILL decision advances it by 8 steps, and the chosen bank is the
 low ``log2(R)`` bits of the new state (bank 0 when R is 1).
+
+Upstream port
+-------------
+
+Requests wait in ingress queues, one per domain and direction with ``INGRESS_DEPTH`` (4) entries and one per direction
+for erroneous requests with 2 entries (``cht_up_queue``). A write enters its queue at the AW handshake and becomes ready
+when its last data beat has arrived.
+
+Order table
+~~~~~~~~~~~
+
+Each direction has an order table (``cht_up_order``) of ``ORDER_SLOTS = DOMAINS * ORDER_IDS + ERR_IDS`` entries, laid
+out as one partition of ``ORDER_IDS`` (4) per domain followed by the ``ERR_IDS`` (2) entries of erroneous requests. An
+entry holds an ID and the number of admitted requests of that ID whose responses have not been pushed. It is in use while
+that number is not zero.
+
+=========================== ==================================================================================
+Event                       Effect
+=========================== ==================================================================================
+AR or AW handshake          the ID is looked up, and a request whose ID is in use is queued with that slot
+admission                   registered, and a cycle later the slot's count advances (a new ID also writes the
+                            entry) and the queued requests of that ID in the same queue take the slot
+response pushed             the slot's count goes down, from the registered decision for a pipeline push and a
+                            cycle after the command for an MSHR push
+count reaches zero          the entry is free, and queued requests that held its slot lose it
+=========================== ==================================================================================
+
+A queue head is ready for ordering when it holds a slot, when the admission in flight came from its queue with the same
+ID, or when its partition has a free entry, in which case it takes the lowest one. An entry that an admission in flight
+names is not free, so an entry that empties in the cycle a request of its ID is admitted is taken up again. A lookup also
+takes the slot of the admission in flight when the IDs match. Each head thus decides from registered state and one ID
+compare, and the ``ORDER_SLOTS`` ID compares of a lookup happen once per channel at the handshake.
+
+The same-ID guard (``cht_up_guard``) compares the channel's ID with every queued ID of its direction and refuses the
+request while another queue holds that ID.
 
 Tag pipeline
 ------------
@@ -159,28 +194,29 @@ PROBE_OLD       miss                                                   PROBE_MIS
 WALK            --                                                     WALK (see Re-key)
 =============== ====================================================== =============================================
 
-``due`` means the request's order ticket is the next to respond in its bucket. A REPLAY of a WAIT entry does not check for
+``due`` means the request's order ticket is the next to respond for its ID. A REPLAY of a WAIT entry does not check for
 WAIT entries of its own line, because it is the oldest of them when it replays.
 
 Same-ID order
 -------------
 
 Responses leave through one in-order R queue and one in-order B queue. Requests are ordered by tickets instead of
-pointers. Each direction has ``BUCKETS`` (16) buckets, chosen by ``ID[3:0]``, and each bucket an issue counter and a done
-counter. A NEW request takes ``ticket = issue[b]`` at its first decision and the issue counter advances. A request is *due*
-when ``done[b] == ticket``. It may push its response only when due, and the push commits (the done counter advances) in
-the cycle its command is queued. Commands are executed in order, so pushes leave in ticket order within a bucket.
-Requests of different buckets complete in any order. Requests whose IDs share the low four bits are ordered as if they
-shared an ID, which is conservative.
+pointers. The upstream port gives every admitted request the slot of its ID in the order table of its direction
+(``order_slot`` in ``req_t``), and the MSHR file keeps an issue counter and a done counter per direction and slot
+(``cht_order_tickets``). A NEW request takes ``ticket = {slot, issue[slot]}`` at its first decision and the issue counter
+advances. A request is *due* when ``done[slot]`` equals its ticket. It may push its response only when due, and the push
+commits (the done counter advances) in the cycle its command is queued. Commands are executed in order, so pushes leave
+in ticket order within an ID. Requests of different IDs complete in any order. The counters are never cleared, so a slot
+that passes to another ID continues from equal issue and done counts.
 
 A hit that is not due is still performed at its decision, so that it keeps its place in the line's order. A read copies the
 line into the entry's fill buffer slot, and a write merges into the array. The entry (HELD) then pushes the response when
 it is due. This replaces the replay of waiting hits, so a same-ID hit stream runs at full rate and a waiting hit never
 replays.
 
-Admission orders requests of one bucket only within a domain queue. The upstream port therefore does not accept a request
-while its bucket has requests queued for another domain (erroneous requests count as one more domain), and the tickets of
-one bucket follow AXI arrival order.
+Tickets of one ID must follow AXI arrival order, and admission keeps order only within a queue. The port therefore does
+not accept a request while a request of the same direction and ID waits in another queue (erroneous requests have a
+queue of their own), so the requests of one ID are admitted in arrival order.
 
 MSHR file
 ---------

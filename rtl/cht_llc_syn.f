@@ -8,6 +8,8 @@ rtl/cht_ram_1r1w_asap7.sv
 rtl/cht_hash.sv
 rtl/cht_up_check.sv
 rtl/cht_up_guard.sv
+rtl/cht_up_queue.sv
+rtl/cht_up_order.sv
 rtl/cht_up_wdb.sv
 rtl/cht_up_admit.sv
 rtl/cht_up_rsp.sv
@@ -17,7 +19,7 @@ rtl/cht_tag_arb.sv
 rtl/cht_tag_decide.sv
 rtl/cht_dom_alloc.sv
 rtl/cht_tag_pipe.sv
-rtl/cht_mshr_order.sv
+rtl/cht_order_tickets.sv
 rtl/cht_mshr_pick.sv
 rtl/cht_mshr_entry.sv
 rtl/cht_mshr.sv

@@ -8,7 +8,7 @@ module cht_mshr
     // compare stage
     input  logic       i_t4_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the line, bucket, ticket and entry of the op are looked up
+    // only the line, order slot, ticket and entry of the op are looked up
     input  op_t        i_t4_op,
     /* verilator lint_on UNUSEDSIGNAL */
     output mshr_view_t o_view,
@@ -66,75 +66,75 @@ module cht_mshr
   localparam logic [2:0] AR_SIZE = 3'd5;
 
   // entry status
-  logic        [     MSHRS-1:0]              free;
-  logic        [     MSHRS-1:0]              live;
-  logic        [     MSHRS-1:0]              line_hit;
-  logic        [     MSHRS-1:0]              accepts;
-  target_idx_t [     MSHRS-1:0]              next_target;
-  logic        [     MSHRS-1:0]              wait_hit;
-  logic        [     MSHRS-1:0]              tail;
-  logic        [     MSHRS-1:0]              hazard;
-  line_addr_t  [     MSHRS-1:0]              line;
-  owner_t      [     MSHRS-1:0]              owner;
-  logic        [     MSHRS-1:0]              dirty;
-  owner_t      [     MSHRS-1:0]              token_domain;
-  logic        [     MSHRS-1:0]              ar_request;
-  logic        [     MSHRS-1:0]              fill_request;
-  logic        [     MSHRS-1:0]              replay_request;
-  logic        [     MSHRS-1:0]              is_probe;
-  req_t        [     MSHRS-1:0]              head_req;
-  ticket_t     [     MSHRS-1:0]              head_ticket;
-  logic        [     MSHRS-1:0]              serve_request;
-  logic        [     MSHRS-1:0]              held;
-  logic        [     MSHRS-1:0]              fill_error;
-  logic        [     MSHRS-1:0]              last;
-  req_t        [     MSHRS-1:0]              next_req;
-  ticket_t     [     MSHRS-1:0]              next_ticket;
-  logic        [     MSHRS-1:0]              release_request;
+  logic        [     MSHRS-1:0]                  free;
+  logic        [     MSHRS-1:0]                  live;
+  logic        [     MSHRS-1:0]                  line_hit;
+  logic        [     MSHRS-1:0]                  accepts;
+  target_idx_t [     MSHRS-1:0]                  next_target;
+  logic        [     MSHRS-1:0]                  wait_hit;
+  logic        [     MSHRS-1:0]                  tail;
+  logic        [     MSHRS-1:0]                  hazard;
+  line_addr_t  [     MSHRS-1:0]                  line;
+  owner_t      [     MSHRS-1:0]                  owner;
+  logic        [     MSHRS-1:0]                  dirty;
+  owner_t      [     MSHRS-1:0]                  token_domain;
+  logic        [     MSHRS-1:0]                  ar_request;
+  logic        [     MSHRS-1:0]                  fill_request;
+  logic        [     MSHRS-1:0]                  replay_request;
+  logic        [     MSHRS-1:0]                  is_probe;
+  req_t        [     MSHRS-1:0]                  head_req;
+  ticket_t     [     MSHRS-1:0]                  head_ticket;
+  logic        [     MSHRS-1:0]                  serve_request;
+  logic        [     MSHRS-1:0]                  held;
+  logic        [     MSHRS-1:0]                  fill_error;
+  logic        [     MSHRS-1:0]                  last;
+  req_t        [     MSHRS-1:0]                  next_req;
+  ticket_t     [     MSHRS-1:0]                  next_ticket;
+  logic        [     MSHRS-1:0]                  release_request;
 
   // grants and events
-  logic        [     MSHRS-1:0]              ar_grant;
-  logic        [     MSHRS-1:0]              fill_grant;
-  logic        [     MSHRS-1:0]              replay_grant;
-  logic        [     MSHRS-1:0]              serve_grant;
-  logic        [     MSHRS-1:0]              release_grant;
-  logic        [     MSHRS-1:0]              line_end;
-  logic        [     MSHRS-1:0]              wait_end;
-  logic        [     MSHRS-1:0]              claim;
-  logic        [     MSHRS-1:0]              wait_match;
-  logic        [     MSHRS-1:0]              fill_candidate;
-  logic        [     MSHRS-1:0]              serve_candidate;
-  logic        [     MSHRS-1:0]              due;
+  logic        [     MSHRS-1:0]                  ar_grant;
+  logic        [     MSHRS-1:0]                  fill_grant;
+  logic        [     MSHRS-1:0]                  replay_grant;
+  logic        [     MSHRS-1:0]                  serve_grant;
+  logic        [     MSHRS-1:0]                  release_grant;
+  logic        [     MSHRS-1:0]                  line_end;
+  logic        [     MSHRS-1:0]                  wait_end;
+  logic        [     MSHRS-1:0]                  claim;
+  logic        [     MSHRS-1:0]                  wait_match;
+  logic        [     MSHRS-1:0]                  fill_candidate;
+  logic        [     MSHRS-1:0]                  serve_candidate;
+  logic        [     MSHRS-1:0]                  due;
 
-  logic        [WB_ENTRIES-1:0]              alloc_hazard;
+  logic        [WB_ENTRIES-1:0]                  alloc_hazard;
 
-  ticket_t     [           1:0][BUCKETS-1:0] issue_count;
-  ticket_t     [           1:0][BUCKETS-1:0] done_count;
-  logic                                      t4_write;
-  bucket_t                                   t4_bucket;
-  ticket_t                                   t4_ticket;
+  seq_t        [           1:0][ORDER_SLOTS-1:0] issue_count;
+  seq_t        [           1:0][ORDER_SLOTS-1:0] done_count;
+  logic                                          t4_write;
+  order_slot_t                                   t4_slot;
+  seq_t                                          t4_seq;
 
-  logic                                      ar_pick_valid;
-  mshr_idx_t                                 ar_pick;
-  logic                                      ar_load;
-  logic                                      ar_valid_r;
-  mshr_idx_t                                 ar_entry_r;
-  line_addr_t                                ar_line_r;
-  logic                                      fill_pick_valid;
-  mshr_idx_t                                 fill_pick;
-  logic                                      replay_pick_valid;
-  mshr_idx_t                                 replay_pick;
-  logic                                      serve_pick_valid;
-  mshr_idx_t                                 serve_pick;
-  logic                                      release_pick_valid;
-  mshr_idx_t                                 release_pick;
+  logic                                          ar_pick_valid;
+  mshr_idx_t                                     ar_pick;
+  logic                                          ar_load;
+  logic                                          ar_valid_r;
+  mshr_idx_t                                     ar_entry_r;
+  line_addr_t                                    ar_line_r;
+  logic                                          fill_pick_valid;
+  mshr_idx_t                                     fill_pick;
+  logic                                          replay_pick_valid;
+  mshr_idx_t                                     replay_pick;
+  logic                                          serve_pick_valid;
+  mshr_idx_t                                     serve_pick;
+  logic                                          release_pick_valid;
+  mshr_idx_t                                     release_pick;
 
-  logic                                      r_space;
-  logic                                      b_space;
-  logic                                      dq_space;
-  req_t                                      serve_req;
-  logic                                      pipe_commit;
-  logic                                      take_ticket;
+  logic                                          r_space;
+  logic                                          b_space;
+  logic                                          dq_space;
+  req_t                                          serve_req;
+  logic                                          pipe_commit;
+  logic                                          take_ticket;
 
   // entries
   for (genvar e = 0; e < MSHRS; e++) begin : g_entry
@@ -196,26 +196,26 @@ module cht_mshr
   assign take_ticket = i_dec4.valid && (i_dec4.op == OP_NEW) && i_dec4.first;
   assign pipe_commit = i_dec4.valid && ((i_dec4.kind == DEC_HIT) || (i_dec4.kind == DEC_ERR));
 
-  cht_mshr_order u_order (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_take_valid        (take_ticket),
-      .i_take_write        (i_dec4.req.is_write),
-      .i_take_bucket       (bucket_of(i_dec4.req.id)),
-      .i_pipe_commit_valid (pipe_commit),
-      .i_pipe_commit_write (i_dec4.req.is_write),
-      .i_pipe_commit_bucket(bucket_of(i_dec4.req.id)),
-      .i_mshr_commit_valid (o_mcmd_valid),
-      .i_mshr_commit_write (serve_req.is_write),
-      .i_mshr_commit_bucket(bucket_of(serve_req.id)),
-      .o_issue             (issue_count),
-      .o_done              (done_count)
+  cht_order_tickets u_order (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_take_valid       (take_ticket),
+      .i_take_write       (i_dec4.req.is_write),
+      .i_take_slot        (i_dec4.ticket.slot),
+      .i_pipe_commit_valid(pipe_commit),
+      .i_pipe_commit_write(i_dec4.req.is_write),
+      .i_pipe_commit_slot (i_dec4.ticket.slot),
+      .i_mshr_commit_valid(o_mcmd_valid),
+      .i_mshr_commit_write(serve_req.is_write),
+      .i_mshr_commit_slot (next_ticket[serve_pick].slot),
+      .o_issue            (issue_count),
+      .o_done             (done_count)
   );
 
   // view at the compare stage
-  assign t4_write  = i_t4_op.req.is_write;
-  assign t4_bucket = bucket_of(i_t4_op.req.id);
-  assign t4_ticket = (i_t4_op.op == OP_REPLAY) ? i_t4_op.ticket : issue_count[t4_write][t4_bucket];
+  assign t4_write = i_t4_op.req.is_write;
+  assign t4_slot  = (i_t4_op.op == OP_REPLAY) ? i_t4_op.ticket.slot : i_t4_op.req.order_slot;
+  assign t4_seq   = (i_t4_op.op == OP_REPLAY) ? i_t4_op.ticket.seq : issue_count[t4_write][t4_slot];
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
@@ -229,8 +229,9 @@ module cht_mshr
     o_view.line_hit = |line_hit;
     o_view.line_accepts = |(line_hit & accepts);
     o_view.wait_hit = |wait_match;
-    o_view.next_ticket = issue_count[t4_write][t4_bucket];
-    o_view.due = t4_ticket == done_count[t4_write][t4_bucket];
+    o_view.next_ticket.slot = t4_slot;
+    o_view.next_ticket.seq = issue_count[t4_write][t4_slot];
+    o_view.due = t4_seq == done_count[t4_write][t4_slot];
     for (int e = 0; e < MSHRS; e++) begin
       if (line_hit[e]) begin
         o_view.line_entry       = o_view.line_entry | mshr_idx_t'(e);
@@ -378,7 +379,7 @@ module cht_mshr
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      due[e] = next_ticket[e] == done_count[next_req[e].is_write][bucket_of(next_req[e].id)];
+      due[e] = next_ticket[e].seq == done_count[next_req[e].is_write][next_ticket[e].slot];
       serve_candidate[e] = serve_request[e] && due[e] && dq_space &&
           (next_req[e].is_write ? b_space : r_space) &&
           !(claim[e] && fill_error[e] && last[e]);
@@ -399,10 +400,11 @@ module cht_mshr
   assign serve_req = next_req[serve_pick];
 
   always_comb begin
-    o_mcmd_valid = serve_pick_valid;
-    o_mcmd       = '0;
-    o_mcmd.entry = serve_pick;
-    o_mcmd.req   = serve_req;
+    o_mcmd_valid          = serve_pick_valid;
+    o_mcmd                = '0;
+    o_mcmd.entry          = serve_pick;
+    o_mcmd.req            = serve_req;
+    o_mcmd.req.order_slot = next_ticket[serve_pick].slot;
     if (held[serve_pick]) begin
       if (serve_req.is_error) begin
         o_mcmd.kind  = MCMD_PUSH_ERR;
@@ -472,10 +474,8 @@ module cht_mshr
   ));
   a_mcmd_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mcmd_valid |-> next_ticket[serve_pick] ==
-      done_count[serve_req.is_write][bucket_of(
-      serve_req.id
-  )]);
+    o_mcmd_valid |-> next_ticket[serve_pick].seq ==
+      done_count[serve_req.is_write][next_ticket[serve_pick].slot]);
   a_mcmd_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mcmd_valid |-> dq_space && (serve_req.is_write ? b_space : r_space));
@@ -498,10 +498,8 @@ module cht_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_issue |-> !hazard[fill_pick]);
   a_take_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_ticket |-> i_dec4.ticket ==
-      issue_count[i_dec4.req.is_write][bucket_of(
-      i_dec4.req.id
-  )]);
+    take_ticket |-> i_dec4.ticket.seq ==
+      issue_count[i_dec4.req.is_write][i_dec4.ticket.slot]);
   a_alloc_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dec4.valid && (i_dec4.kind == DEC_MISS_ALLOC) |->

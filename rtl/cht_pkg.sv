@@ -81,10 +81,14 @@ package cht_pkg;
   localparam int unsigned OCC_BITS = SLOT_BITS + 1;
   localparam int unsigned WEIGHT_BITS = 4;
 
-  // same-ID order tickets, one counter pair per direction and ID bucket
-  localparam int unsigned BUCKET_BITS = 4;
-  localparam int unsigned BUCKETS = 1 << BUCKET_BITS;
-  localparam int unsigned TICKET_BITS = 8;
+  // per-ID order table, one partition per domain and one for erroneous requests
+  localparam int unsigned ORDER_IDS = 4;
+  localparam int unsigned ERR_IDS = 2;
+  localparam int unsigned ERR_ALLOWANCE = 2;
+  localparam int unsigned ORDER_SLOTS = DOMAINS * ORDER_IDS + ERR_IDS;
+  localparam int unsigned ORDER_SLOT_BITS = $clog2(ORDER_SLOTS);
+  localparam int unsigned SEQ_BITS = 8;
+  localparam int unsigned ID_COUNT_BITS = 8;
 
   // walker
   localparam int unsigned WALK_STARVE_SLOTS = 16;
@@ -103,8 +107,8 @@ package cht_pkg;
   typedef logic [TARGET_BITS-1:0] target_idx_t;
   typedef logic [WB_BITS-1:0] wb_idx_t;
   typedef logic [WDB_BITS-1:0] wdb_idx_t;
-  typedef logic [TICKET_BITS-1:0] ticket_t;
-  typedef logic [BUCKET_BITS-1:0] bucket_t;
+  typedef logic [ORDER_SLOT_BITS-1:0] order_slot_t;
+  typedef logic [SEQ_BITS-1:0] seq_t;
   typedef logic [KS_BITS-1:0] keystream_t;
   typedef logic [WAYS-1:0] way_mask_t;
   typedef logic [LINE_BITS-1:0] line_data_t;
@@ -139,16 +143,23 @@ package cht_pkg;
 
   // one upstream request as admitted
   typedef struct packed {
-    logic       is_write;
-    logic       is_error;
-    line_addr_t line;
-    logic       first_half;
-    logic [7:0] len;
-    logic       full_line;
-    axi_id_t    id;
-    owner_t     domain;
-    wdb_idx_t   wdb_slot;
+    logic        is_write;
+    logic        is_error;
+    line_addr_t  line;
+    logic        first_half;
+    logic [7:0]  len;
+    logic        full_line;
+    axi_id_t     id;
+    owner_t      domain;
+    wdb_idx_t    wdb_slot;
+    order_slot_t order_slot;
   } req_t;
+
+  // order ticket, the slot of the request's ID and its place in that ID's order
+  typedef struct packed {
+    order_slot_t slot;
+    seq_t        seq;
+  } ticket_t;
 
   typedef enum logic [2:0] {
     OP_NONE,
@@ -220,7 +231,7 @@ package cht_pkg;
     logic        walk_clean;
   } dec_t;
 
-  // MSHR file view of the line and order bucket of the op at the compare stage
+  // MSHR file view of the line and order slot of the op at the compare stage
   typedef struct packed {
     logic        line_hit;
     mshr_idx_t   line_entry;
@@ -264,15 +275,6 @@ package cht_pkg;
     keystream_t ks;
     index_t     salt_right;
   } salt_t;
-
-  // ids are ordered by their low bits only
-  function automatic bucket_t bucket_of(input axi_id_t id);
-    /* verilator lint_off UNUSEDSIGNAL */
-    axi_id_t full_id;
-    /* verilator lint_on UNUSEDSIGNAL */
-    full_id = id;
-    return full_id[BUCKET_BITS-1:0];
-  endfunction
 
   function automatic slot_t slot_of(input bank_t bank, input index_t set, input way_t way);
     return slot_t'({bank, set, way});

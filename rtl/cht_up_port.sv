@@ -64,10 +64,13 @@ module cht_up_port
     output req_t o_new_req,
     input  logic i_new_issue,
 
-    // token and space returns
-    input dec_t   i_dec,
-    input logic   i_release_valid,
-    input owner_t i_release_domain,
+    // token and space returns, and responses pushed by the MSHR file
+    input dec_t        i_dec,
+    input logic        i_mcmd_valid,
+    input logic        i_mcmd_write,
+    input order_slot_t i_mcmd_slot,
+    input logic        i_release_valid,
+    input owner_t      i_release_domain,
 
     // response space
     output logic [$clog2(RQ_LINES+1)-1:0] o_r_free,
@@ -94,49 +97,84 @@ module cht_up_port
   localparam logic [PART_BITS-1:0] ERR_PART = PART_BITS'(DOMAINS);
   localparam int unsigned ERR_DEPTH = 2;
   localparam int unsigned ERR_COUNT_BITS = $clog2(ERR_DEPTH + 1);
-  localparam int unsigned REQ_BITS = $bits(req_t);
 
-  logic                          port_open;
+  logic                                                port_open;
 
-  logic                          ar_error;
-  logic                          ar_first_half;
-  owner_t                        ar_domain;
-  logic     [     PART_BITS-1:0] ar_part;
-  logic                          ar_order_ok;
-  logic                          ar_accept;
-  req_t                          ar_req;
+  logic                                                ar_error;
+  logic                                                ar_first_half;
+  owner_t                                              ar_domain;
+  logic        [     PART_BITS-1:0]                    ar_part;
+  logic                                                ar_order_ok;
+  logic                                                ar_join;
+  order_slot_t                                         ar_join_slot;
+  logic                                                ar_accept;
+  req_t                                                ar_req;
 
-  logic                          aw_error;
-  logic                          aw_first_half;
-  owner_t                        aw_domain;
-  logic     [     PART_BITS-1:0] aw_part;
-  logic                          aw_order_ok;
-  logic                          aw_accept;
-  req_t                          aw_req;
+  logic                                                aw_error;
+  logic                                                aw_first_half;
+  owner_t                                              aw_domain;
+  logic        [     PART_BITS-1:0]                    aw_part;
+  logic                                                aw_order_ok;
+  logic                                                aw_join;
+  order_slot_t                                         aw_join_slot;
+  logic                                                aw_accept;
+  req_t                                                aw_req;
 
-  logic                          slot_avail;
-  wdb_idx_t                      alloc_slot;
-  logic                          w_order_full;
-  logic     [     WDB_SLOTS-1:0] slot_done;
-  logic     [     WDB_SLOTS-1:0] slot_full;
-  logic                          error_w_done;
-  logic     [ERR_COUNT_BITS-1:0] error_w_ready_r;
+  logic                                                slot_avail;
+  wdb_idx_t                                            alloc_slot;
+  logic                                                w_order_full;
+  logic        [     WDB_SLOTS-1:0]                    slot_done;
+  logic        [     WDB_SLOTS-1:0]                    slot_full;
+  logic                                                error_w_done;
+  logic        [ERR_COUNT_BITS-1:0]                    error_w_ready_r;
 
-  logic     [         PARTS-1:0] rd_full;
-  logic     [         PARTS-1:0] rd_empty;
-  logic     [         PARTS-1:0] rd_pop;
-  req_t     [         PARTS-1:0] rd_head;
-  logic     [         PARTS-1:0] wr_full;
-  logic     [         PARTS-1:0] wr_empty;
-  logic     [         PARTS-1:0] wr_pop;
-  req_t     [         PARTS-1:0] wr_head;
+  logic        [         PARTS-1:0]                    rd_full;
+  logic        [         PARTS-1:0]                    rd_empty;
+  logic        [         PARTS-1:0]                    rd_pop;
+  req_t        [         PARTS-1:0]                    rd_head;
+  logic        [         PARTS-1:0]                    rd_join;
+  logic        [         PARTS-1:0][INGRESS_DEPTH-1:0] rd_queued;
+  axi_id_t     [         PARTS-1:0][INGRESS_DEPTH-1:0] rd_queued_id;
+  logic        [               1:0]                    rd_free_valid;
+  order_slot_t [               1:0]                    rd_free_slot;
+  logic        [         PARTS-1:0]                    wr_full;
+  logic        [         PARTS-1:0]                    wr_empty;
+  logic        [         PARTS-1:0]                    wr_pop;
+  req_t        [         PARTS-1:0]                    wr_head;
+  logic        [         PARTS-1:0]                    wr_join;
+  logic        [         PARTS-1:0][INGRESS_DEPTH-1:0] wr_queued;
+  axi_id_t     [         PARTS-1:0][INGRESS_DEPTH-1:0] wr_queued_id;
+  logic        [               1:0]                    wr_free_valid;
+  order_slot_t [               1:0]                    wr_free_slot;
 
-  logic     [         PARTS-1:0] rd_ready;
-  logic     [         PARTS-1:0] wr_ready;
-  logic     [     PART_BITS-1:0] win_part;
-  logic                          win_write;
-  req_t                          win_rd_req;
-  req_t                          win_wr_req;
+  logic        [         PARTS-1:0]                    rd_part_free;
+  order_slot_t [         PARTS-1:0]                    rd_part_slot;
+  logic        [         PARTS-1:0]                    wr_part_free;
+  order_slot_t [         PARTS-1:0]                    wr_part_slot;
+  logic        [         PARTS-1:0]                    rd_admit_here;
+  logic        [         PARTS-1:0]                    wr_admit_here;
+  logic        [         PARTS-1:0]                    rd_after;
+  logic        [         PARTS-1:0]                    wr_after;
+  logic        [         PARTS-1:0]                    rd_order_ok;
+  logic        [         PARTS-1:0]                    wr_order_ok;
+  order_slot_t [         PARTS-1:0]                    rd_slot;
+  order_slot_t [         PARTS-1:0]                    wr_slot;
+
+  logic        [         PARTS-1:0]                    rd_ready;
+  logic        [         PARTS-1:0]                    wr_ready;
+  logic        [     PART_BITS-1:0]                    win_part;
+  logic                                                win_write;
+  req_t                                                win_rd_req;
+  req_t                                                win_wr_req;
+  logic                                                win_alloc;
+
+  logic                                                admit_valid_r;
+  logic                                                admit_write_r;
+  logic        [     PART_BITS-1:0]                    admit_part_r;
+  logic                                                admit_alloc_r;
+  axi_id_t                                             admit_id_r;
+  order_slot_t                                         admit_slot_r;
+  logic                                                pipe_done;
 
   assign port_open = i_rst_n && i_init_done;
 
@@ -154,6 +192,17 @@ module cht_up_port
 
   assign ar_part = ar_error ? ERR_PART : PART_BITS'(ar_domain);
 
+  cht_up_guard u_ar_guard (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_s_arvalid),
+      .i_id       (i_s_arid),
+      .i_queue    (ar_part),
+      .i_queued   (rd_queued),
+      .i_queued_id(rd_queued_id),
+      .o_ok       (ar_order_ok)
+  );
+
   always_comb begin
     ar_req            = '0;
     ar_req.is_error   = ar_error;
@@ -162,18 +211,8 @@ module cht_up_port
     ar_req.len        = i_s_arlen;
     ar_req.id         = i_s_arid;
     ar_req.domain     = ar_domain;
+    ar_req.order_slot = ar_join ? ar_join_slot : '0;
   end
-
-  cht_up_guard u_ar_guard (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_bucket    (bucket_of(i_s_arid)),
-      .i_queue     (ar_part),
-      .o_ok        (ar_order_ok),
-      .i_push      (ar_accept),
-      .i_pop       (|rd_pop),
-      .i_pop_bucket(bucket_of(o_new_req.id))
-  );
 
   assign o_s_arready = port_open && ar_order_ok && !rd_full[ar_part];
   assign ar_accept   = i_s_arvalid && o_s_arready;
@@ -192,6 +231,17 @@ module cht_up_port
 
   assign aw_part = aw_error ? ERR_PART : PART_BITS'(aw_domain);
 
+  cht_up_guard u_aw_guard (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_s_awvalid),
+      .i_id       (i_s_awid),
+      .i_queue    (aw_part),
+      .i_queued   (wr_queued),
+      .i_queued_id(wr_queued_id),
+      .o_ok       (aw_order_ok)
+  );
+
   always_comb begin
     aw_req            = '0;
     aw_req.is_write   = 1'b1;
@@ -202,18 +252,8 @@ module cht_up_port
     aw_req.id         = i_s_awid;
     aw_req.domain     = aw_domain;
     aw_req.wdb_slot   = aw_error ? '0 : alloc_slot;
+    aw_req.order_slot = aw_join ? aw_join_slot : '0;
   end
-
-  cht_up_guard u_aw_guard (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_bucket    (bucket_of(i_s_awid)),
-      .i_queue     (aw_part),
-      .o_ok        (aw_order_ok),
-      .i_push      (aw_accept),
-      .i_pop       (|wr_pop),
-      .i_pop_bucket(bucket_of(o_new_req.id))
-  );
 
   assign o_s_awready = port_open && aw_order_ok && !wr_full[aw_part] && !w_order_full
                     && (aw_error || slot_avail);
@@ -260,53 +300,126 @@ module cht_up_port
   for (genvar p = 0; p < PARTS; p++) begin : g_queue
     localparam int unsigned DEPTH = (p == DOMAINS) ? ERR_DEPTH : INGRESS_DEPTH;
 
-    // fill levels are not needed
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [$clog2(DEPTH+1)-1:0] rd_count;
-    logic [$clog2(DEPTH+1)-1:0] wr_count;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic    [DEPTH-1:0] rd_valid;
+    axi_id_t [DEPTH-1:0] rd_id;
+    logic    [DEPTH-1:0] wr_valid;
+    axi_id_t [DEPTH-1:0] wr_id;
 
-    cht_fifo #(
-        .DEPTH(DEPTH),
-        .WIDTH(REQ_BITS)
+    cht_up_queue #(
+        .DEPTH(DEPTH)
     ) u_rd_queue (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (ar_accept && (ar_part == PART_BITS'(p))),
-        .i_data (ar_req),
-        .o_full (rd_full[p]),
-        .i_pop  (rd_pop[p]),
-        .o_data (rd_head[p]),
-        .o_empty(rd_empty[p]),
-        .o_count(rd_count)
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_push       (ar_accept && (ar_part == PART_BITS'(p))),
+        .i_data       (ar_req),
+        .i_join       (ar_join),
+        .o_full       (rd_full[p]),
+        .i_pop        (rd_pop[p]),
+        .o_empty      (rd_empty[p]),
+        .o_head       (rd_head[p]),
+        .o_head_join  (rd_join[p]),
+        .o_valid      (rd_valid),
+        .o_id         (rd_id),
+        .i_admit_valid(rd_admit_here[p]),
+        .i_admit_id   (admit_id_r),
+        .i_admit_slot (admit_slot_r),
+        .i_free_valid (rd_free_valid),
+        .i_free_slot  (rd_free_slot)
     );
 
-    cht_fifo #(
-        .DEPTH(DEPTH),
-        .WIDTH(REQ_BITS)
+    cht_up_queue #(
+        .DEPTH(DEPTH)
     ) u_wr_queue (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (aw_accept && (aw_part == PART_BITS'(p))),
-        .i_data (aw_req),
-        .o_full (wr_full[p]),
-        .i_pop  (wr_pop[p]),
-        .o_data (wr_head[p]),
-        .o_empty(wr_empty[p]),
-        .o_count(wr_count)
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_push       (aw_accept && (aw_part == PART_BITS'(p))),
+        .i_data       (aw_req),
+        .i_join       (aw_join),
+        .o_full       (wr_full[p]),
+        .i_pop        (wr_pop[p]),
+        .o_empty      (wr_empty[p]),
+        .o_head       (wr_head[p]),
+        .o_head_join  (wr_join[p]),
+        .o_valid      (wr_valid),
+        .o_id         (wr_id),
+        .i_admit_valid(wr_admit_here[p]),
+        .i_admit_id   (admit_id_r),
+        .i_admit_slot (admit_slot_r),
+        .i_free_valid (wr_free_valid),
+        .i_free_slot  (wr_free_slot)
     );
+
+    assign rd_queued[p] = INGRESS_DEPTH'(rd_valid);
+    assign rd_queued_id[p] = (INGRESS_DEPTH * ID_BITS)'(rd_id);
+    assign wr_queued[p] = INGRESS_DEPTH'(wr_valid);
+    assign wr_queued_id[p] = (INGRESS_DEPTH * ID_BITS)'(wr_id);
+
+    // order slot of each head, the queue takes the slot of an admission in flight a cycle late
+    assign rd_admit_here[p] = admit_valid_r && !admit_write_r && (admit_part_r == PART_BITS'(p));
+    assign wr_admit_here[p] = admit_valid_r && admit_write_r && (admit_part_r == PART_BITS'(p));
+    assign rd_after[p] = rd_admit_here[p] && (admit_id_r == rd_head[p].id);
+    assign wr_after[p] = wr_admit_here[p] && (admit_id_r == wr_head[p].id);
+    assign rd_order_ok[p] = rd_after[p] || rd_join[p] || rd_part_free[p];
+    assign wr_order_ok[p] = wr_after[p] || wr_join[p] || wr_part_free[p];
+    assign rd_slot[p] = rd_after[p] ? admit_slot_r : rd_join[p] ? rd_head[p].order_slot :
+        rd_part_slot[p];
+    assign wr_slot[p] = wr_after[p] ? admit_slot_r : wr_join[p] ? wr_head[p].order_slot :
+        wr_part_slot[p];
 
     // a write head waits for its last data beat
-    assign rd_ready[p] = !rd_empty[p];
+    assign rd_ready[p] = !rd_empty[p] && rd_order_ok[p];
     if (p == DOMAINS) begin : g_error
-      assign wr_ready[p] = !wr_empty[p] && (error_w_ready_r != '0);
+      assign wr_ready[p] = !wr_empty[p] && wr_order_ok[p] && (error_w_ready_r != '0);
     end else begin : g_domain
-      assign wr_ready[p] = !wr_empty[p] && slot_done[wr_head[p].wdb_slot];
+      assign wr_ready[p] = !wr_empty[p] && wr_order_ok[p] && slot_done[wr_head[p].wdb_slot];
     end
 
     assign rd_pop[p] = i_new_issue && !win_write && (win_part == PART_BITS'(p));
     assign wr_pop[p] = i_new_issue && win_write && (win_part == PART_BITS'(p));
   end
+
+  // per-id order tables
+  assign pipe_done = i_dec.valid && ((i_dec.kind == DEC_HIT) || (i_dec.kind == DEC_ERR));
+
+  cht_up_order u_rd_order (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_lookup_id      (i_s_arid),
+      .o_lookup_join    (ar_join),
+      .o_lookup_slot    (ar_join_slot),
+      .i_admit_valid    (admit_valid_r && !admit_write_r),
+      .i_admit_alloc    (admit_alloc_r),
+      .i_admit_id       (admit_id_r),
+      .i_admit_slot     (admit_slot_r),
+      .i_pipe_done_valid(pipe_done && !i_dec.req.is_write),
+      .i_pipe_done_slot (i_dec.ticket.slot),
+      .i_mshr_done_valid(i_mcmd_valid && !i_mcmd_write),
+      .i_mshr_done_slot (i_mcmd_slot),
+      .o_free_valid     (rd_free_valid),
+      .o_free_slot      (rd_free_slot),
+      .o_part_free      (rd_part_free),
+      .o_part_slot      (rd_part_slot)
+  );
+
+  cht_up_order u_wr_order (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_lookup_id      (i_s_awid),
+      .o_lookup_join    (aw_join),
+      .o_lookup_slot    (aw_join_slot),
+      .i_admit_valid    (admit_valid_r && admit_write_r),
+      .i_admit_alloc    (admit_alloc_r),
+      .i_admit_id       (admit_id_r),
+      .i_admit_slot     (admit_slot_r),
+      .i_pipe_done_valid(pipe_done && i_dec.req.is_write),
+      .i_pipe_done_slot (i_dec.ticket.slot),
+      .i_mshr_done_valid(i_mcmd_valid && i_mcmd_write),
+      .i_mshr_done_slot (i_mcmd_slot),
+      .o_free_valid     (wr_free_valid),
+      .o_free_slot      (wr_free_slot),
+      .o_part_free      (wr_part_free),
+      .o_part_slot      (wr_part_slot)
+  );
 
   // admission
   cht_up_admit u_admit (
@@ -329,14 +442,34 @@ module cht_up_port
   );
 
   // winner request, full_line known once the data is complete
-  assign win_rd_req = rd_head[win_part];
-
   always_comb begin
-    win_wr_req           = wr_head[win_part];
-    win_wr_req.full_line = !win_wr_req.is_error && slot_full[win_wr_req.wdb_slot];
+    win_rd_req            = rd_head[win_part];
+    win_rd_req.order_slot = rd_slot[win_part];
+    win_wr_req            = wr_head[win_part];
+    win_wr_req.full_line  = !win_wr_req.is_error && slot_full[win_wr_req.wdb_slot];
+    win_wr_req.order_slot = wr_slot[win_part];
   end
 
   assign o_new_req = win_write ? win_wr_req : win_rd_req;
+  assign win_alloc = win_write ? !(wr_after[win_part] || wr_join[win_part]) :
+      !(rd_after[win_part] || rd_join[win_part]);
+
+  // admission seen by the order tables a cycle late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      admit_valid_r <= 1'b0;
+    end else begin
+      admit_valid_r <= i_new_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    admit_write_r <= win_write;
+    admit_part_r  <= win_part;
+    admit_alloc_r <= win_alloc;
+    admit_id_r    <= o_new_req.id;
+    admit_slot_r  <= o_new_req.order_slot;
+  end
 
   // response queues
   cht_up_rsp u_rsp (
@@ -380,6 +513,9 @@ module cht_up_port
     wr_pop[ERR_PART] |-> (error_w_ready_r != '0));
   a_one_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({rd_pop, wr_pop}));
+  a_win_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_new_valid |-> 32'(o_new_req.order_slot) < ORDER_SLOTS);
 `endif
 
 endmodule

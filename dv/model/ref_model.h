@@ -71,7 +71,7 @@ class RefModel : public Observer {
  private:
   struct PendingWrite {
     uint64_t serial;
-    int bucket;
+    int id;
     LineWrite w;
     uint64_t accept = 0;
     uint64_t b_cycle = UINT64_MAX;  // OKAY B seen
@@ -90,6 +90,7 @@ class RefModel : public Observer {
     bool written = false;              // an upstream write accepted since the last writeback
     std::vector<std::pair<uint64_t, uint64_t>> err_windows;  // fill error [from, to]
     int wb_in_flight = 0;
+    std::vector<Line> held;            // base values replaced since the last writeback
   };
   LineState& line_state(uint64_t line);
   std::vector<Line> possible(const LineState& ls, uint64_t must_before, uint64_t exclude_from) const;
@@ -103,7 +104,7 @@ class RefModel : public Observer {
   bool rekey_pending_ = false, rekeyed_ = false;
   std::unordered_map<uint64_t, LineState> lines_;
   std::unordered_set<uint64_t> touched_;  // lines of legal requests since reset
-  // response order per direction and bucket (serials in accept order)
+  // response order per direction and full AXI ID (serials in accept order)
   std::map<int, std::deque<uint64_t>> order_[2];
   std::map<uint8_t, uint64_t> dn_read_line_;  // ARID -> line
   std::map<uint8_t, uint64_t> dn_write_line_; // AWID -> line

@@ -1180,14 +1180,17 @@ bool Harness::find_issue_tap() {
   if (valid->entBits() != 1 || issue->entBits() != 1) return false;
 
   // req_t is {is_write, is_error, line[42], first_half, len[8], full_line, id[8], domain[3],
-  // wdb_slot}; only the width of the write data slot depends on the build
-  int slot_bits = int(req->entBits()) - 65;
+  // wdb_slot, order_slot}; the widths of the two slots depend on the build. The order table
+  // has four IDs per domain and two for erroneous requests.
+  int order_bits = log2i(uint64_t(cfg.domains) * 4 + 2);
+  int slot_bits = int(req->entBits()) - 65 - order_bits;
   if (slot_bits != log2i(uint64_t(cfg.mshrs))) return false;
   issue_tap_.valid = valid->datap();
   issue_tap_.req = req->datap();
   issue_tap_.issue = issue->datap();
   issue_tap_.req_bits = int(req->entBits());
   issue_tap_.slot_bits = slot_bits;
+  issue_tap_.order_bits = order_bits;
   return true;
 }
 
@@ -1213,6 +1216,7 @@ bool Harness::read_issue(IssueEvent& e) {
       if ((row[size_t(pos / 32)] >> (pos % 32)) & 1) v |= uint64_t(1) << i;
     return v;
   };
+  field(issue_tap_.order_bits);
   e.wdb_slot = int(field(issue_tap_.slot_bits));
   e.domain = uint8_t(field(3));
   e.id = uint8_t(field(8));

@@ -464,6 +464,7 @@ class Harness {
     const void* issue = nullptr;
     int req_bits = 0;
     int slot_bits = 0;
+    int order_bits = 0;
   };
   bool find_issue_tap();
   bool read_issue(IssueEvent& e);

@@ -60,22 +60,21 @@ void Traffic::issue_one(Requester& r) {
     return;
   }
 
-  // legal request; writes keep one bucket per line
+  // legal request; writes keep one ID per line
   uint64_t line = pick_line();
-  int bucket = id & 0xF;
   if (write) {
     for (int tries = 0; tries < 8; tries++) {
       auto it = use_.find(line);
-      if (it == use_.end() || it->second.writes == 0 || it->second.bucket == bucket) break;
+      if (it == use_.end() || it->second.writes == 0 || it->second.write_id == id) break;
       line = pick_line();
     }
     auto it = use_.find(line);
-    if (it != use_.end() && it->second.writes > 0 && it->second.bucket != bucket) write = false;
+    if (it != use_.end() && it->second.writes > 0 && it->second.write_id != id) write = false;
   }
   LineUse& u = use_[line];
   if (write) {
     u.writes++;
-    u.bucket = bucket;
+    u.write_id = id;
   } else {
     u.reads++;
   }

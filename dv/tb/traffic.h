@@ -24,8 +24,8 @@ struct TrafficKnobs {
   int scan_every = 0;        // drain and scan the arrays every n completions (0: never)
 };
 
-// Random traffic over the harness's requesters. Same-line requests of different ID buckets
-// are kept apart for writes (a line has writes outstanding from one bucket at most); reads
+// Random traffic over the harness's requesters. Same-line requests of different IDs are kept
+// apart for writes (a line has writes outstanding from one ID at most); reads
 // may race with writes, and the model checks them against every order the spec allows.
 class Traffic {
  public:
@@ -44,7 +44,7 @@ class Traffic {
   struct LineUse {
     int reads = 0;
     int writes = 0;
-    int bucket = -1;
+    int write_id = -1;
   };
   void issue_one(Requester& r);
   uint64_t pick_line();

@@ -354,8 +354,9 @@ CHT_TEST(same_id_miss_then_hit_domains) {
     Order ord;
     int wrong = 0, pairs = 0;
     for (int k = 0; k < 16; k++) {
+      // the same full ID in both domains, two values that share ID[3:0]
       uint8_t id = uint8_t(k % 2 ? 0x03 : 0x13);
-      uint8_t id2 = 0x03;
+      uint8_t id2 = id;
       uint64_t miss = 0xB0000 + uint64_t(k) * 0x83;
       uint64_t s1, s2;
       if (k % 4 < 2) {

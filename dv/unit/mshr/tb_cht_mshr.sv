@@ -137,9 +137,9 @@ module tb_cht_mshr;
   int         tokens = 0;
 
   // order bookkeeping
-  int         tb_issue          [          2] [BUCKETS];
-  int         tb_done           [          2] [BUCKETS];
-  int         done_snap         [          2] [BUCKETS];
+  int         tb_issue          [          2] [ORDER_SLOTS];
+  int         tb_done           [          2] [ORDER_SLOTS];
+  int         done_snap         [          2] [ORDER_SLOTS];
   int         order_log         [          $];
 
   // reference entries
@@ -280,6 +280,11 @@ module tb_cht_mshr;
     end
   endfunction
 
+  // the port's order table gives one slot per outstanding id, here a fixed map of the id
+  function automatic int slot_of_id(input axi_id_t id);
+    return int'(id) % ORDER_SLOTS;
+  endfunction
+
   // responses in ticket order, exactly once
   function automatic void respond(input int serial, input string path);
     int dir;
@@ -289,10 +294,10 @@ module tb_cht_mshr;
       return;
     end
     dir = int'(recs[serial].is_write);
-    bucket = int'(bucket_of(recs[serial].id));
+    bucket = slot_of_id(recs[serial].id);
     if (recs[serial].ticket != done_snap[dir][bucket]) begin
       fail($sformatf(
-           "%s response serial %0d ticket %0d but bucket %0d/%0d is at %0d",
+           "%s response serial %0d ticket %0d but slot %0d/%0d is at %0d",
            path,
            serial,
            recs[serial].ticket,
@@ -363,26 +368,28 @@ module tb_cht_mshr;
     d.req = op.req;
     d.src_entry = op.entry;
     dir = int'(op.req.is_write);
-    bucket = int'(bucket_of(op.req.id));
+    bucket = (op.op == OP_REPLAY) ? int'(op.ticket.slot) : int'(op.req.order_slot);
     unique case (op.op)
       OP_NEW, OP_REPLAY: begin
         serial = serial_of(op.req);
         own = (op.op == OP_REPLAY) ? int'(op.entry) : -1;
         if (op.op == OP_NEW) begin
           ticket = tb_issue[dir][bucket];
-          if (int'(view.next_ticket) != ticket) begin
-            fail($sformatf("next_ticket %0d expected %0d", view.next_ticket, ticket));
+          if (int'(view.next_ticket.seq) != ticket || int'(view.next_ticket.slot) != bucket) begin
+            fail($sformatf("next_ticket %0d/%0d expected %0d/%0d", view.next_ticket.slot,
+                           view.next_ticket.seq, bucket, ticket));
           end
           recs[serial].ticket = ticket;
           tb_issue[dir][bucket] = (ticket + 1) % 256;
           d.first = 1'b1;
         end else begin
-          ticket = int'(op.ticket);
+          ticket = int'(op.ticket.seq);
           if (ticket != recs[serial].ticket) begin
             fail($sformatf("replay of serial %0d carries ticket %0d", serial, ticket));
           end
         end
-        d.ticket = ticket_t'(ticket);
+        d.ticket.slot = order_slot_t'(bucket);
+        d.ticket.seq = seq_t'(ticket);
         due = ticket == done_snap[dir][bucket];
         if (view.due != due) begin
           fail($sformatf("view due %0d expected %0d", view.due, due));
@@ -514,7 +521,7 @@ module tb_cht_mshr;
     unique case (d.kind)
       DEC_HIT, DEC_ERR: begin
         dir = int'(d.req.is_write);
-        bucket = int'(bucket_of(d.req.id));
+        bucket = slot_of_id(d.req.id);
         respond(serial, "pipeline");
         if (own >= 0) begin
           free_entry(own);
@@ -690,6 +697,7 @@ module tb_cht_mshr;
       issue_op.req.line = recs[serial].line;
       issue_op.req.full_line = recs[serial].full_line;
       issue_op.req.id = recs[serial].id;
+      issue_op.req.order_slot = order_slot_t'(slot_of_id(recs[serial].id));
       issue_op.req.domain = recs[serial].domain;
       {issue_op.req.wdb_slot, issue_op.req.len} = SERIAL_BITS'(serial);
       admitted++;
@@ -880,12 +888,8 @@ module tb_cht_mshr;
     end
     if (dec4.valid && mcmd_valid && (dec4.kind == DEC_HIT || dec4.kind == DEC_ERR) &&
         dec4.req.is_write == mcmd.req.is_write &&
-        bucket_of(
-            dec4.req.id
-        ) == bucket_of(
-            mcmd.req.id
-        )) begin
-      fail("pipeline and MSHR commits in one bucket at one edge");
+        dec4.ticket.slot == mcmd.req.order_slot) begin
+      fail("pipeline and MSHR commits in one slot at one edge");
     end
 
     #1;

@@ -8,7 +8,7 @@ out=build/up/sim$tag
 mkdir -p build/up
 rm -rf "$out"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 -Irtl $defs \
-  rtl/cht_pkg.sv rtl/cht_fifo.sv rtl/cht_ram_1r1w.sv $up/cht_up_check.sv $up/cht_up_guard.sv $up/cht_up_wdb.sv \
+  rtl/cht_pkg.sv rtl/cht_fifo.sv rtl/cht_ram_1r1w.sv $up/cht_up_check.sv $up/cht_up_guard.sv $up/cht_up_queue.sv $up/cht_up_order.sv $up/cht_up_wdb.sv \
   $up/cht_up_admit.sv $up/cht_up_rsp.sv $up/cht_up_port.sv dv/unit/up/tb_up_port.sv \
   --top-module tb_up_port --Mdir "$out" -o tb_up_port >"$out.build.log" 2>&1 || { tail -30 "$out.build.log"; echo "FAIL build"; exit 1; }
 "$out/tb_up_port" +verilator+seed+${SEED:-1} | tee "$out.log"

@@ -76,6 +76,9 @@ module tb_up_port;
   logic new_valid, new_issue = 0;
   req_t                            new_req;
   dec_t                            dec5 = '0;
+  logic                            mcmd_valid = 0;
+  logic                            mcmd_write = 0;
+  order_slot_t                     mcmd_slot = '0;
   logic                            release_valid = 0;
   owner_t                          release_domain = '0;
   logic   [$clog2(RQ_LINES+1)-1:0] r_free;
@@ -133,7 +136,10 @@ module tb_up_port;
       .o_new_valid     (new_valid),
       .o_new_req       (new_req),
       .i_new_issue     (new_issue),
-      .i_dec          (dec5),
+      .i_dec           (dec5),
+      .i_mcmd_valid    (mcmd_valid),
+      .i_mcmd_write    (mcmd_write),
+      .i_mcmd_slot     (mcmd_slot),
       .i_release_valid (release_valid),
       .i_release_domain(release_domain),
       .o_r_free        (r_free),
@@ -166,7 +172,9 @@ module tb_up_port;
   job_t           pipe_q          [        $];
   job_t           cmd_q           [        $];
   job_t           held_q          [        $];
-  int             bucket_q        [        2] [BUCKETS] [$];
+  int             id_q            [        2] [    256] [$];
+  int             out_count       [        2] [    256];
+  order_slot_t    out_slot        [        2] [    256];
   int             seq = 0;
   int             model_in_use    [  DOMAINS];
   int             model_total = 0;
@@ -176,6 +184,25 @@ module tb_up_port;
   bit      r_busy = 0;
   int      issues_per_domain[DOMAINS + 1];
   int holds = 0, misses = 0, error_reads = 0, error_writes = 0, full_lines = 0;
+
+  // requests of one id that are outstanding at once share an order slot, other ids use others
+  function automatic void check_slot(req_t r);
+    int dir;
+    dir = int'(r.is_write);
+    if (out_count[dir][r.id] != 0) begin
+      if (r.order_slot != out_slot[dir][r.id])
+        fail($sformatf("id %0h admitted with slot %0d, its outstanding requests have %0d", r.id,
+                       r.order_slot, out_slot[dir][r.id]));
+    end else begin
+      for (int i = 0; i < 256; i++) begin
+        if (out_count[dir][i] != 0 && out_slot[dir][i] == r.order_slot)
+          fail($sformatf("id %0h admitted with slot %0d of outstanding id %0h", r.id, r.order_slot, i));
+      end
+    end
+    if (int'(r.order_slot) >= ORDER_SLOTS) fail("order slot out of range");
+    out_slot[dir][r.id] = r.order_slot;
+    out_count[dir][r.id]++;
+  endfunction
 
   function automatic void fail(string msg);
     errors++;
@@ -438,6 +465,7 @@ module tb_up_port;
         if (model_total >= MSHRS) fail("admitted past the global count");
         if (!new_req.is_error) model_in_use[int'(new_req.domain)]++;
         model_total++;
+        check_slot(new_req);
         j.req   = new_req;
         j.due   = cycle + DEC_DELAY;
         j.phase = 0;
@@ -482,6 +510,7 @@ module tb_up_port;
 
   always @(negedge clk) begin
     dec5           <= '0;
+    mcmd_valid     <= 1'b0;
     new_issue      <= 1'b0;
     tag_rsv_r      <= 1'b0;
     tag_rsv_b      <= 1'b0;
@@ -499,17 +528,15 @@ module tb_up_port;
         tag_rsv_b <= new_req.is_write;
       end
 
-      // decision: a hit or error that is not next in its bucket is held
+      // decision: a hit or error that is not next for its id is held
       if (pipe_q.size() != 0 && pipe_q[0].due <= cycle) begin
         job_t j;
         int   dir;
-        int   bucket;
         j = pipe_q.pop_front();
         dir = int'(j.req.is_write);
-        bucket = int'(bucket_of(j.req.id));
         j.seq = seq++;
-        bucket_q[dir][bucket].push_back(j.seq);
-        if (bucket_q[dir][bucket][0] != j.seq) begin
+        id_q[dir][j.req.id].push_back(j.seq);
+        if (id_q[dir][j.req.id][0] != j.seq) begin
           if (j.kind == DEC_HIT) j.kind = DEC_HIT_HOLD;
           if (j.kind == DEC_ERR) j.kind = DEC_ERR_HOLD;
         end
@@ -517,9 +544,11 @@ module tb_up_port;
         dec5.op    <= OP_NEW;
         dec5.kind  <= j.kind;
         dec5.req   <= j.req;
+        dec5.ticket.slot <= j.req.order_slot;
         j.phase = 0;
         if (j.kind == DEC_HIT || j.kind == DEC_ERR) begin
-          void'(bucket_q[dir][bucket].pop_front());
+          void'(id_q[dir][j.req.id].pop_front());
+          out_count[dir][j.req.id]--;
           j.frees_entry = 0;
           j.due = cycle + 1;
           cmd_q.push_back(j);
@@ -533,20 +562,22 @@ module tb_up_port;
         end
       end
 
-      // an MSHR entry that is next in its bucket reserves space and queues its command
+      // an MSHR entry that is next for its id reserves space and queues its command
       foreach (held_q[n]) begin
         int dir;
-        int bucket;
         dir = int'(held_q[n].req.is_write);
-        bucket = int'(bucket_of(held_q[n].req.id));
-        if (held_q[n].due <= cycle && bucket_q[dir][bucket][0] == held_q[n].seq) begin
+        if (held_q[n].due <= cycle && id_q[dir][held_q[n].req.id][0] == held_q[n].seq) begin
           if (dir == 1 ? (b_free >= 2) : (r_free >= 2)) begin
             job_t j;
             j = held_q[n];
             held_q.delete(n);
-            void'(bucket_q[dir][bucket].pop_front());
+            void'(id_q[dir][j.req.id].pop_front());
+            out_count[dir][j.req.id]--;
             mshr_rsv_r <= (dir == 0);
             mshr_rsv_b <= (dir == 1);
+            mcmd_valid <= 1'b1;
+            mcmd_write <= j.req.is_write;
+            mcmd_slot  <= j.req.order_slot;
             j.due = cycle + 1;
             cmd_q.push_back(j);
           end

@@ -1,0 +1,68 @@
+module cht_order_tickets
+  import cht_pkg::*;
+(
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_take_valid,
+    input  logic                               i_take_write,
+    input  order_slot_t                        i_take_slot,
+    input  logic                               i_pipe_commit_valid,
+    input  logic                               i_pipe_commit_write,
+    input  order_slot_t                        i_pipe_commit_slot,
+    input  logic                               i_mshr_commit_valid,
+    input  logic                               i_mshr_commit_write,
+    input  order_slot_t                        i_mshr_commit_slot,
+    output seq_t        [1:0][ORDER_SLOTS-1:0] o_issue,
+    output seq_t        [1:0][ORDER_SLOTS-1:0] o_done
+);
+
+  seq_t [1:0][ORDER_SLOTS-1:0] issue_r;
+  seq_t [1:0][ORDER_SLOTS-1:0] done_r;
+
+  // counters are never cleared, so a reused slot carries on from issue == done
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r <= '0;
+      done_r  <= '0;
+    end else begin
+      if (i_take_valid) begin
+        issue_r[i_take_write][i_take_slot] <= issue_r[i_take_write][i_take_slot] + 1'b1;
+      end
+      if (i_pipe_commit_valid) begin
+        done_r[i_pipe_commit_write][i_pipe_commit_slot] <=
+            done_r[i_pipe_commit_write][i_pipe_commit_slot] + 1'b1;
+      end
+      if (i_mshr_commit_valid) begin
+        done_r[i_mshr_commit_write][i_mshr_commit_slot] <=
+            done_r[i_mshr_commit_write][i_mshr_commit_slot] + 1'b1;
+      end
+    end
+  end
+
+  assign o_issue = issue_r;
+  assign o_done  = done_r;
+
+`ifndef SYNTHESIS
+  a_take_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take_valid |-> 32'(i_take_slot) < ORDER_SLOTS);
+  a_pipe_commit_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pipe_commit_valid |->
+      (done_r[i_pipe_commit_write][i_pipe_commit_slot] !=
+       issue_r[i_pipe_commit_write][i_pipe_commit_slot]) ||
+      (i_take_valid && {i_take_write, i_take_slot} ==
+       {i_pipe_commit_write, i_pipe_commit_slot}));
+  a_mshr_commit_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mshr_commit_valid |->
+      done_r[i_mshr_commit_write][i_mshr_commit_slot] !=
+      issue_r[i_mshr_commit_write][i_mshr_commit_slot]);
+  a_commits_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pipe_commit_valid && i_mshr_commit_valid |->
+      {i_pipe_commit_write, i_pipe_commit_slot} !=
+      {i_mshr_commit_write, i_mshr_commit_slot});
+`endif
+
+endmodule
