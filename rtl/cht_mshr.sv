@@ -7,7 +7,7 @@ module cht_mshr
 
     // compare and decide stages
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the line, bucket, ticket and entry of the ops are looked up
+    // only the line, order slot, ticket and entry of the ops are looked up
     input  logic       i_compare_valid,
     input  op_t        i_compare_op,
     input  logic       i_decide_valid,
@@ -71,99 +71,99 @@ module cht_mshr
   localparam int unsigned SERVE_ROOM = 3;
 
   // entry status
-  logic        [     MSHRS-1:0]              free;
-  logic        [     MSHRS-1:0]              live;
-  logic        [     MSHRS-1:0]              line_hit;
-  logic        [     MSHRS-1:0]              accepts;
-  target_idx_t [     MSHRS-1:0]              next_target;
-  logic        [     MSHRS-1:0]              wait_hit;
-  logic        [     MSHRS-1:0]              waiting;
-  logic        [     MSHRS-1:0]              tail;
-  logic        [     MSHRS-1:0]              hazard;
-  line_addr_t  [     MSHRS-1:0]              line;
-  owner_t      [     MSHRS-1:0]              owner;
-  logic        [     MSHRS-1:0]              dirty;
-  owner_t      [     MSHRS-1:0]              token_domain;
-  logic        [     MSHRS-1:0]              ar_request;
-  logic        [     MSHRS-1:0]              fill_request;
-  logic        [     MSHRS-1:0]              replay_request;
-  logic        [     MSHRS-1:0]              is_probe;
-  req_t        [     MSHRS-1:0]              head_req;
-  ticket_t     [     MSHRS-1:0]              head_ticket;
-  logic        [     MSHRS-1:0]              serve_request;
-  logic        [     MSHRS-1:0]              held;
-  logic        [     MSHRS-1:0]              fill_error;
-  logic        [     MSHRS-1:0]              last;
-  req_t        [     MSHRS-1:0]              next_req;
-  ticket_t     [     MSHRS-1:0]              next_ticket;
-  logic        [     MSHRS-1:0]              release_request;
+  logic        [     MSHRS-1:0]                  free;
+  logic        [     MSHRS-1:0]                  live;
+  logic        [     MSHRS-1:0]                  line_hit;
+  logic        [     MSHRS-1:0]                  accepts;
+  target_idx_t [     MSHRS-1:0]                  next_target;
+  logic        [     MSHRS-1:0]                  wait_hit;
+  logic        [     MSHRS-1:0]                  waiting;
+  logic        [     MSHRS-1:0]                  tail;
+  logic        [     MSHRS-1:0]                  hazard;
+  line_addr_t  [     MSHRS-1:0]                  line;
+  owner_t      [     MSHRS-1:0]                  owner;
+  logic        [     MSHRS-1:0]                  dirty;
+  owner_t      [     MSHRS-1:0]                  token_domain;
+  logic        [     MSHRS-1:0]                  ar_request;
+  logic        [     MSHRS-1:0]                  fill_request;
+  logic        [     MSHRS-1:0]                  replay_request;
+  logic        [     MSHRS-1:0]                  is_probe;
+  req_t        [     MSHRS-1:0]                  head_req;
+  ticket_t     [     MSHRS-1:0]                  head_ticket;
+  logic        [     MSHRS-1:0]                  serve_request;
+  logic        [     MSHRS-1:0]                  held;
+  logic        [     MSHRS-1:0]                  fill_error;
+  logic        [     MSHRS-1:0]                  last;
+  req_t        [     MSHRS-1:0]                  next_req;
+  ticket_t     [     MSHRS-1:0]                  next_ticket;
+  logic        [     MSHRS-1:0]                  release_request;
 
   // grants and events
-  logic        [     MSHRS-1:0]              ar_grant;
-  logic        [     MSHRS-1:0]              fill_grant;
-  logic        [     MSHRS-1:0]              replay_grant;
-  logic        [     MSHRS-1:0]              serve_grant;
-  logic        [     MSHRS-1:0]              release_grant;
-  logic        [     MSHRS-1:0]              line_end;
-  logic        [     MSHRS-1:0]              wait_end;
-  logic        [     MSHRS-1:0]              claim;
-  logic        [     MSHRS-1:0]              wait_match;
-  logic        [     MSHRS-1:0]              fill_candidate;
-  logic        [     MSHRS-1:0]              serve_candidate;
-  logic        [     MSHRS-1:0]              due;
+  logic        [     MSHRS-1:0]                  ar_grant;
+  logic        [     MSHRS-1:0]                  fill_grant;
+  logic        [     MSHRS-1:0]                  replay_grant;
+  logic        [     MSHRS-1:0]                  serve_grant;
+  logic        [     MSHRS-1:0]                  release_grant;
+  logic        [     MSHRS-1:0]                  line_end;
+  logic        [     MSHRS-1:0]                  wait_end;
+  logic        [     MSHRS-1:0]                  claim;
+  logic        [     MSHRS-1:0]                  wait_match;
+  logic        [     MSHRS-1:0]                  fill_candidate;
+  logic        [     MSHRS-1:0]                  serve_candidate;
+  logic        [     MSHRS-1:0]                  due;
 
-  logic        [WB_ENTRIES-1:0]              alloc_hazard;
+  logic        [WB_ENTRIES-1:0]                  alloc_hazard;
 
-  ticket_t     [           1:0][BUCKETS-1:0] issue_count;
-  ticket_t     [           1:0][BUCKETS-1:0] done_count;
-  logic                                      decide_write;
-  bucket_t                                   decide_bucket;
-  ticket_t                                   decide_ticket;
+  seq_t        [           1:0][ORDER_SLOTS-1:0] issue_count;
+  seq_t        [           1:0][ORDER_SLOTS-1:0] done_count;
+  logic                                          decide_write;
+  order_slot_t                                   decide_slot;
+  seq_t                                          decide_seq;
 
   // line CAM of the compare stage, registered for the decide stage
-  mshr_idx_t                                 free_first;
-  mshr_idx_t                                 free_second;
-  mshr_idx_t                                 cam_line_entry;
-  mshr_idx_t                                 cam_wait_tail;
-  logic                                      same_line;
-  logic        [     MSHRS-1:0]              cam_line_hit_r;
-  mshr_idx_t                                 cam_line_entry_r;
-  logic                                      cam_wait_hit_r;
-  mshr_idx_t                                 cam_wait_tail_r;
-  mshr_idx_t                                 cam_free_first_r;
-  mshr_idx_t                                 cam_free_second_r;
-  logic                                      same_line_r;
+  mshr_idx_t                                     free_first;
+  mshr_idx_t                                     free_second;
+  mshr_idx_t                                     cam_line_entry;
+  mshr_idx_t                                     cam_wait_tail;
+  logic                                          same_line;
+  logic        [     MSHRS-1:0]                  cam_line_hit_r;
+  mshr_idx_t                                     cam_line_entry_r;
+  logic                                          cam_wait_hit_r;
+  mshr_idx_t                                     cam_wait_tail_r;
+  mshr_idx_t                                     cam_free_first_r;
+  mshr_idx_t                                     cam_free_second_r;
+  logic                                          same_line_r;
 
   // decision of the op one ahead
-  logic                                      ahead_valid_r;
-  op_e                                       ahead_op_r;
-  dec_e                                      ahead_kind_r;
-  mshr_idx_t                                 ahead_entry_r;
-  logic                                      ahead_alloc;
-  logic                                      ahead_wait;
-  logic                                      ahead_taken;
+  logic                                          ahead_valid_r;
+  op_e                                           ahead_op_r;
+  dec_e                                          ahead_kind_r;
+  mshr_idx_t                                     ahead_entry_r;
+  logic                                          ahead_alloc;
+  logic                                          ahead_wait;
+  logic                                          ahead_taken;
 
-  logic                                      ar_pick_valid;
-  mshr_idx_t                                 ar_pick;
-  logic                                      ar_load;
-  logic                                      ar_valid_r;
-  mshr_idx_t                                 ar_entry_r;
-  line_addr_t                                ar_line_r;
-  logic                                      fill_pick_valid;
-  mshr_idx_t                                 fill_pick;
-  logic                                      replay_pick_valid;
-  mshr_idx_t                                 replay_pick;
-  logic                                      serve_pick_valid;
-  mshr_idx_t                                 serve_pick;
-  logic                                      release_pick_valid;
-  mshr_idx_t                                 release_pick;
+  logic                                          ar_pick_valid;
+  mshr_idx_t                                     ar_pick;
+  logic                                          ar_load;
+  logic                                          ar_valid_r;
+  mshr_idx_t                                     ar_entry_r;
+  line_addr_t                                    ar_line_r;
+  logic                                          fill_pick_valid;
+  mshr_idx_t                                     fill_pick;
+  logic                                          replay_pick_valid;
+  mshr_idx_t                                     replay_pick;
+  logic                                          serve_pick_valid;
+  mshr_idx_t                                     serve_pick;
+  logic                                          release_pick_valid;
+  mshr_idx_t                                     release_pick;
 
-  logic                                      r_space;
-  logic                                      b_space;
-  logic                                      dq_space;
-  req_t                                      serve_req;
-  logic                                      pipe_commit;
-  logic                                      take_ticket;
+  logic                                          r_space;
+  logic                                          b_space;
+  logic                                          dq_space;
+  req_t                                          serve_req;
+  logic                                          pipe_commit;
+  logic                                          take_ticket;
 
   // entries
   for (genvar e = 0; e < MSHRS; e++) begin : g_entry
@@ -227,20 +227,20 @@ module cht_mshr
   assign pipe_commit = i_dec_nxt.valid &&
       ((i_dec_nxt.kind == DEC_HIT) || (i_dec_nxt.kind == DEC_ERR));
 
-  cht_mshr_order u_order (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_take_valid        (take_ticket),
-      .i_take_write        (i_dec_nxt.req.is_write),
-      .i_take_bucket       (bucket_of(i_dec_nxt.req.id)),
-      .i_pipe_commit_valid (pipe_commit),
-      .i_pipe_commit_write (i_dec_nxt.req.is_write),
-      .i_pipe_commit_bucket(bucket_of(i_dec_nxt.req.id)),
-      .i_mshr_commit_valid (o_mcmd_valid),
-      .i_mshr_commit_write (serve_req.is_write),
-      .i_mshr_commit_bucket(bucket_of(serve_req.id)),
-      .o_issue             (issue_count),
-      .o_done              (done_count)
+  cht_order_tickets u_order (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_take_valid       (take_ticket),
+      .i_take_write       (i_dec_nxt.req.is_write),
+      .i_take_slot        (i_dec_nxt.ticket.slot),
+      .i_pipe_commit_valid(pipe_commit),
+      .i_pipe_commit_write(i_dec_nxt.req.is_write),
+      .i_pipe_commit_slot (i_dec_nxt.ticket.slot),
+      .i_mshr_commit_valid(o_mcmd_valid),
+      .i_mshr_commit_write(serve_req.is_write),
+      .i_mshr_commit_slot (next_ticket[serve_pick].slot),
+      .o_issue            (issue_count),
+      .o_done             (done_count)
   );
 
   // line CAM at the compare stage
@@ -315,9 +315,10 @@ module cht_mshr
        (ahead_kind_r == DEC_HIT_HOLD) || (ahead_kind_r == DEC_ERR_HOLD));
 
   assign decide_write = i_decide_op.req.is_write;
-  assign decide_bucket = bucket_of(i_decide_op.req.id);
-  assign decide_ticket = (i_decide_op.op == OP_REPLAY) ? i_decide_op.ticket :
-      issue_count[decide_write][decide_bucket];
+  assign decide_slot = (i_decide_op.op == OP_REPLAY) ? i_decide_op.ticket.slot :
+      i_decide_op.req.order_slot;
+  assign decide_seq = (i_decide_op.op == OP_REPLAY) ? i_decide_op.ticket.seq :
+      issue_count[decide_write][decide_slot];
 
   always_comb begin
     o_view = '0;
@@ -327,8 +328,9 @@ module cht_mshr
     o_view.line_next_target = next_target[o_view.line_entry];
     o_view.wait_hit = ahead_wait || (cam_wait_hit_r && waiting[cam_wait_tail_r]);
     o_view.wait_tail = ahead_wait ? ahead_entry_r : cam_wait_tail_r;
-    o_view.next_ticket = issue_count[decide_write][decide_bucket];
-    o_view.due = decide_ticket == done_count[decide_write][decide_bucket];
+    o_view.next_ticket.slot = decide_slot;
+    o_view.next_ticket.seq = issue_count[decide_write][decide_slot];
+    o_view.due = decide_seq == done_count[decide_write][decide_slot];
     o_view.free_entry  = (ahead_taken && (ahead_entry_r == cam_free_first_r)) ?
         cam_free_second_r : cam_free_first_r;
   end
@@ -464,7 +466,7 @@ module cht_mshr
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      due[e] = next_ticket[e] == done_count[next_req[e].is_write][bucket_of(next_req[e].id)];
+      due[e] = next_ticket[e].seq == done_count[next_req[e].is_write][next_ticket[e].slot];
       serve_candidate[e] = serve_request[e] && due[e] && dq_space &&
           (next_req[e].is_write ? b_space : r_space) &&
           !(claim[e] && fill_error[e] && last[e]);
@@ -485,10 +487,11 @@ module cht_mshr
   assign serve_req = next_req[serve_pick];
 
   always_comb begin
-    o_mcmd_valid = serve_pick_valid;
-    o_mcmd       = '0;
-    o_mcmd.entry = serve_pick;
-    o_mcmd.req   = serve_req;
+    o_mcmd_valid          = serve_pick_valid;
+    o_mcmd                = '0;
+    o_mcmd.entry          = serve_pick;
+    o_mcmd.req            = serve_req;
+    o_mcmd.req.order_slot = next_ticket[serve_pick].slot;
     if (held[serve_pick]) begin
       if (serve_req.is_error) begin
         o_mcmd.kind  = MCMD_PUSH_ERR;
@@ -581,10 +584,8 @@ module cht_mshr
     i_decide_valid && (i_decide_op.op == OP_NEW) |-> free[o_view.free_entry]);
   a_mcmd_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mcmd_valid |-> next_ticket[serve_pick] ==
-      done_count[serve_req.is_write][bucket_of(
-      serve_req.id
-  )]);
+    o_mcmd_valid |-> next_ticket[serve_pick].seq ==
+      done_count[serve_req.is_write][next_ticket[serve_pick].slot]);
   a_mcmd_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mcmd_valid |-> dq_space && (serve_req.is_write ? b_space : r_space));
@@ -607,10 +608,8 @@ module cht_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_issue |-> !hazard[fill_pick]);
   a_take_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_ticket |-> i_dec_nxt.ticket ==
-      issue_count[i_dec_nxt.req.is_write][bucket_of(
-      i_dec_nxt.req.id
-  )]);
+    take_ticket |-> i_dec_nxt.ticket.seq ==
+      issue_count[i_dec_nxt.req.is_write][i_dec_nxt.ticket.slot]);
   a_alloc_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dec_nxt.valid && (i_dec_nxt.kind == DEC_MISS_ALLOC) |->

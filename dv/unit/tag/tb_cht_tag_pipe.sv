@@ -687,7 +687,7 @@ module tb_cht_tag_pipe;
         last_dec = dec_nxt;
         decided.push_back(dec_nxt);
         if (f.op.op == OP_NEW) begin
-          ticket_count++;
+          ticket_count.seq++;
           free_count++;
         end
       end
@@ -821,7 +821,8 @@ module tb_cht_tag_pipe;
     m                  = '0;
     m.entry            = mshr_idx_t'($urandom);
     m.req              = make_req(line, dirty, domain);
-    m.ticket           = ticket_t'($urandom);
+    m.ticket.slot      = order_slot_t'($urandom);
+    m.ticket.seq       = seq_t'($urandom);
     m.fill_dirty       = dirty;
     fill_pending[line] = 1;
     return m;
