@@ -251,9 +251,11 @@ Data path
 Commands
 ~~~~~~~~
 
-The command queue (``DQ_DEPTH`` entries) takes at most one pipeline command from ``dec5`` and one MSHR command a cycle,
-the pipeline command first. Commands execute strictly in queue order. The data array is one 512-bit line an access, so a
-read-merge-write takes two array cycles and holds every later command until its write has landed.
+The command queue (``DQ_DEPTH`` entries) takes at most one pipeline command and one MSHR command a cycle. Commands are
+ordered by decision: the command of ``dec5`` comes first, then the MSHR command of the same cycle, then the command of
+``dec4``. They execute strictly in this order, one a cycle, and each pushes its response at the same stage. A hit, an
+error, a fill buffer serve and a held push therefore take their R or B queue places in decision order, whichever unit
+produced the command. The data array is one 512-bit line an access, so a read-merge-write takes two array cycles.
 
 ================ ===================================================================================
 Decision         Command
@@ -280,6 +282,68 @@ PUSH_ERR       R or B push with SLVERR of a held error
 ============== ===================================================================================
 
 A fill buffer slot is reused only after the data path reports ``fb_release`` for the command that last reads it.
+
+Execution
+~~~~~~~~~
+
+A command is chosen one cycle before it executes. The choice is the oldest command, which is the queue head or, with
+an empty queue, the command of ``dec5`` that has not issued yet, the arriving MSHR command, or the command of ``dec4``,
+in that order. The array command registers are loaded at the end of this cycle. For a decision that finds the queue empty they are loaded
+at the same edge and from the same value as ``dec5``, so the decision register is the data command's fan-out register
+and no stage lies between them. Nothing stalls after the choice.
+
+===== ========= =================================================================================================
+Stage Register  Work
+===== ========= =================================================================================================
+I     --        command chosen and checked against the commands in flight, array command registers loaded
+X     ``ex_r``  macros addressed from the array command registers, fill buffer read
+F     ``fi_r``  array or fill buffer line into the collection register ``collect_r``, writeback buffer written,
+                write data buffer read
+C     ``co_r``  response pushed from ``collect_r``, write data merged, fill buffer written, array write loaded,
+                write data buffer slot and fill buffer slot released
+W     --        array write
+===== ========= =================================================================================================
+
+A read hit decided in cycle 4 (``dec4``) is in X in cycle 5 and in F in cycle 6, and ``collect_r`` drives its first
+R beat in cycle 7 when the R queue is empty. With the compare stage split in two the decision is made in cycle 5 and
+the first beat comes in cycle 8.
+
+A command that reads the array is not chosen while a command in X or F writes the same slot, or while the command in C
+writes the array, because that write takes the port in the next cycle. A command that reads a fill buffer slot is not
+chosen while a command in X or F writes that slot. A read-merge-write therefore holds a later read of its slot for three
+cycles, and victim reads and FILL installs keep their order with every command around them. An arriving MSHR command and the
+command of ``dec4`` are checked against stage flags only (any array write in X, F or C, any fill buffer write in X or
+F) to keep the logic behind them short. Its writeback entry is allocated a cycle later, at ``dec5``, and is carried from X into F.
+
+Data array
+~~~~~~~~~~
+
+The data array wrapper (``cht_ram_1rw_staged``) holds the array command registers: enable, write enable, address and
+write data are registered at the end of stage I, and the read data is valid in stage F, two cycles after the command.
+In the ASAP7 mapping (``cht_ram_1rw_staged_asap7``) the registers are replicated per group of eight tile rows
+(``cht_ram_1rw_group_asap7``), which is 16 fakeram7_256x256 macros for a 512-bit line. A copy has one chip enable
+register per tile row, and each of its address and write enable bits drives 16 macro pins and each write data bit
+8. The 2 MiB array has 16 groups and the 256 KiB array 2.
+
+Read data is collected in stage F. Each group registers a one-hot read select per tile row in the macro cycle and
+returns the AND-OR of its tiles' outputs, which is zero when another group was read. The groups' outputs are ORed into
+``collect_r``. At 2 MiB this is one AND level and an OR tree of 128 inputs behind the macro's 218 ps clock-to-output.
+A registered multiplexer per group was not used because it adds a cycle, which would put the first beat at 9 cycles
+after the split, the limit itself.
+
+Response queues
+~~~~~~~~~~~~~~~
+
+The R queue (``cht_up_rsp``) holds ``RQ_LINES`` (8) lines. Each line (data and response fields) is kept in a 1R1W RAM
+row behind a head register that drives the R channel. When the RAM and the head register are both empty, a response
+from ``collect_r`` drives R in the cycle it arrives and moves into the head register for its second beat. When only
+the RAM is empty and the head line sends its last beat in that cycle, the response goes straight into the head
+register. Otherwise it is written to the RAM, which is read one cycle ahead of the head so that lines leave back to
+back. A line counts against ``RQ_LINES`` from its push until its last beat, and its space is reserved at issue as
+before. The B queue holds ``BQ_DEPTH`` (8) responses in flops.
+
+A line reserved at issue in cycle 1 is pushed in cycle 7 and, behind a full queue, leaves about two cycles per line
+ahead of it. The free count is registered, so the next issue sees the space one cycle after the last beat.
 
 Address restoration
 ~~~~~~~~~~~~~~~~~~~
@@ -344,10 +408,11 @@ Array                     Wrapper  Rows x bits  ASAP7 mapping
 ========================= ======== ============ ==========================================
 tag bank (R)              1RW      SETS x 592   fakeram
 state bank (R)            1R1W     SETS x 47    fakeregfile
-data array                1RW      32768 x 512  fakeram7_256x256 tiles
+data array                1RW      32768 x 512  fakeram7_256x256, 16 per register copy
 fill buffer (2 halves)    1R1W     MSHRS x 256  fakeregfile
 write data buffer (2)     1R1W     WDB x 288    fakeregfile
 writeback buffer          1R1W     8 x 512      fakeregfile
+R queue                   1R1W     8 x 532      fakeregfile_32x46 tiles
 ========================= ======== ============ ==========================================
 
 Row widths are for the default build. The 1RW wrapper tiles fakeram7_256x256, or fakeram7_64x256 for 64 rows or

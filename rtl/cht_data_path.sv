@@ -10,6 +10,7 @@ module cht_data_path
     // command queue
     input  logic                           i_issue,
     output logic  [$clog2(DQ_DEPTH+1)-1:0] o_dq_free,
+    input  dec_t                           i_dec_nxt,
     input  dec_t                           i_dec,
     input  logic                           i_mcmd_valid,
     input  mcmd_t                          i_mcmd,
@@ -78,7 +79,7 @@ module cht_data_path
     input  logic                 i_m_rlast
 );
 
-  // data array
+  // data array command for the next cycle
   logic                       array_en;
   logic                       array_we;
   slot_t                      array_addr;
@@ -114,6 +115,7 @@ module cht_data_path
       .i_rst_n           (i_rst_n),
       .i_issue           (i_issue),
       .o_dq_free         (o_dq_free),
+      .i_dec_nxt         (i_dec_nxt),
       .i_dec             (i_dec),
       .i_mcmd_valid      (i_mcmd_valid),
       .i_mcmd            (i_mcmd),
@@ -147,12 +149,13 @@ module cht_data_path
       .o_rsp             (o_rsp)
   );
 
-  // data array
-  cht_ram_1rw #(
+  // data array, addressed from its own command registers
+  cht_ram_1rw_staged #(
       .DEPTH(LINES),
       .WIDTH(LINE_BITS)
   ) u_data_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (array_en),
       .i_we   (array_we),
       .i_addr (array_addr),

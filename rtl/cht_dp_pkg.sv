@@ -4,6 +4,7 @@ package cht_dp_pkg;
 
   // one data path command, decoded when it is queued
   typedef struct packed {
+    logic       valid;
     logic       array_read;
     logic       fb_read;
     logic       wdb_read;

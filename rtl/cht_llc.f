@@ -2,6 +2,7 @@ rtl/cht_pkg.sv
 rtl/cht_dp_pkg.sv
 rtl/cht_fifo.sv
 rtl/cht_ram_1rw.sv
+rtl/cht_ram_1rw_staged.sv
 rtl/cht_ram_1r1w.sv
 rtl/cht_hash.sv
 rtl/cht_up_check.sv

@@ -3,6 +3,9 @@ rtl/cht_dp_pkg.sv
 rtl/cht_fifo.sv
 rtl/cht_ram_1rw.sv
 rtl/cht_ram_1rw_asap7.sv
+rtl/cht_ram_1rw_staged.sv
+rtl/cht_ram_1rw_group_asap7.sv
+rtl/cht_ram_1rw_staged_asap7.sv
 rtl/cht_ram_1r1w.sv
 rtl/cht_ram_1r1w_asap7.sv
 rtl/cht_hash.sv

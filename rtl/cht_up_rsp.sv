@@ -40,6 +40,7 @@ module cht_up_rsp
 
   localparam int unsigned R_BITS = $bits(rsp_t);
   localparam int unsigned B_BITS = ID_BITS + 2;
+  localparam int unsigned R_PTR_BITS = $clog2(RQ_LINES);
 
   logic                   r_push;
   logic                   b_push;
@@ -60,19 +61,37 @@ module cht_up_rsp
   logic [R_FREE_BITS-1:0] r_free_r;
   logic [B_FREE_BITS-1:0] b_free_r;
 
-  logic                   r_full;
-  logic                   r_empty;
-  logic [     R_BITS-1:0] r_head_bits;
+  // R queue: lines in a RAM behind a head register
+  logic [R_FREE_BITS-1:0] r_count_r;
+  logic [R_FREE_BITS-1:0] ram_count_r;
+  logic [R_FREE_BITS-1:0] ram_count_nxt;
+  logic [ R_PTR_BITS-1:0] wptr_r;
+  logic [ R_PTR_BITS-1:0] rptr_r;
+  logic [ R_PTR_BITS-1:0] rptr_nxt;
+  logic                   ram_we;
+  logic                   ram_re;
+  logic                   ram_rvalid_r;
+  logic [     R_BITS-1:0] ram_rdata;
+  logic                   head_valid_r;
+  rsp_t                   head_r;
+  logic                   head_load;
+  logic                   head_take;
+  logic                   direct;
   // the direction bit of a queued line is known
   /* verilator lint_off UNUSEDSIGNAL */
-  rsp_t                   r_head;
+  rsp_t                   r_out;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [            7:0] beat_r;
   logic                   r_half;
+  logic                   r_fire;
 
   logic                   b_full;
   logic                   b_empty;
   logic [     B_BITS-1:0] b_head;
+
+  function automatic logic [R_PTR_BITS-1:0] next_ptr(input logic [R_PTR_BITS-1:0] ptr);
+    return (ptr == R_PTR_BITS'(RQ_LINES - 1)) ? '0 : ptr + 1'b1;
+  endfunction
 
   assign r_push = i_rsp_valid && !i_rsp.is_b;
   assign b_push = i_rsp_valid && i_rsp.is_b;
@@ -110,40 +129,82 @@ module cht_up_rsp
   assign o_r_free = r_free_r;
   assign o_b_free = b_free_r;
 
-  // R queue, one line a response
-  cht_fifo #(
+  // the data path's collection register drives R while the queue is empty, and goes straight
+  // into the head register when the RAM is empty and the head is free or leaving
+  assign direct = r_push && !head_valid_r && (ram_count_r == '0);
+  assign head_take = r_push && (ram_count_r == '0) && (!head_valid_r || r_pop);
+  assign r_out = direct ? i_rsp : head_r;
+  assign r_fire = o_s_rvalid && i_s_rready;
+  assign r_pop = r_fire && o_s_rlast;
+
+  // a line is written to the RAM unless it goes out directly, and the RAM is read one cycle
+  // ahead of the head so that lines leave back to back
+  assign ram_we = r_push && !head_take;
+  assign head_load = ram_rvalid_r && (!head_valid_r || r_pop);
+  assign rptr_nxt = head_load ? next_ptr(rptr_r) : rptr_r;
+  assign ram_count_nxt = ram_count_r + R_FREE_BITS'(ram_we) - R_FREE_BITS'(head_load);
+  assign ram_re = (ram_count_r - R_FREE_BITS'(head_load)) != '0;
+
+  cht_ram_1r1w #(
       .DEPTH(RQ_LINES),
       .WIDTH(R_BITS)
-  ) u_r_queue (
+  ) u_r_ram (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (r_push),
-      .i_data (i_rsp),
-      .o_full (r_full),
-      .i_pop  (r_pop),
-      .o_data (r_head_bits),
-      .o_empty(r_empty),
-      .o_count(r_count)
+      .i_re   (ram_re),
+      .i_raddr(rptr_nxt),
+      .o_rdata(ram_rdata),
+      .i_we   (ram_we),
+      .i_waddr(wptr_r),
+      .i_wdata(i_rsp)
   );
 
-  assign r_head = rsp_t'(r_head_bits);
-
-  // R beats
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_r <= '0;
-    end else if (o_s_rvalid && i_s_rready) begin
-      beat_r <= o_s_rlast ? '0 : beat_r + 8'd1;
+      wptr_r       <= '0;
+      rptr_r       <= '0;
+      ram_count_r  <= '0;
+      ram_rvalid_r <= 1'b0;
+      r_count_r    <= '0;
+      head_valid_r <= 1'b0;
+      beat_r       <= '0;
+    end else begin
+      if (ram_we) begin
+        wptr_r <= next_ptr(wptr_r);
+      end
+      rptr_r       <= rptr_nxt;
+      ram_count_r  <= ram_count_nxt;
+      ram_rvalid_r <= ram_re;
+      r_count_r    <= r_count_nxt;
+      if (head_load) begin
+        head_valid_r <= 1'b1;
+      end else if (head_take) begin
+        head_valid_r <= !(direct && r_pop);
+      end else if (r_pop) begin
+        head_valid_r <= 1'b0;
+      end
+      if (r_fire) begin
+        beat_r <= o_s_rlast ? '0 : beat_r + 8'd1;
+      end
     end
   end
 
-  assign r_half     = r_head.first_half ^ beat_r[0];
-  assign o_s_rvalid = i_rst_n && !r_empty;
-  assign o_s_rid    = r_head.id;
-  assign o_s_rresp  = r_head.resp;
-  assign o_s_rlast  = (beat_r == r_head.len);
-  assign o_s_rdata  = (r_head.resp != RESP_OKAY) ? '0 : r_head.data[r_half*DATA_BITS+:DATA_BITS];
-  assign r_pop      = o_s_rvalid && i_s_rready && o_s_rlast;
+  always_ff @(posedge i_clk) begin
+    if (head_load) begin
+      head_r <= rsp_t'(ram_rdata);
+    end else if (head_take) begin
+      head_r <= i_rsp;
+    end
+  end
+
+  assign r_count = r_count_r;
+
+  // R beats
+  assign r_half = r_out.first_half ^ beat_r[0];
+  assign o_s_rvalid = i_rst_n && (head_valid_r || direct);
+  assign o_s_rid = r_out.id;
+  assign o_s_rresp = r_out.resp;
+  assign o_s_rlast = (beat_r == r_out.len);
+  assign o_s_rdata = (r_out.resp != RESP_OKAY) ? '0 : r_out.data[r_half*DATA_BITS+:DATA_BITS];
 
   // B queue
   cht_fifo #(
@@ -168,7 +229,17 @@ module cht_up_rsp
 `ifndef SYNTHESIS
   // a push converts a reservation, so it never meets a full queue
   a_r_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_push |-> !r_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_push |-> (32'(r_count_r) < RQ_LINES));
+  a_r_lines_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_count_r == ram_count_r + R_FREE_BITS'(head_valid_r));
+  a_r_ram_read_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_load |-> (ram_count_r != '0));
+  a_r_take_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_take |-> !head_load);
+  a_r_direct_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    direct |-> !ram_rvalid_r && (r_count_r == '0));
   a_b_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_push |-> !b_full);
   a_r_rsv_held :

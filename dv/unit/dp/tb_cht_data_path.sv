@@ -41,6 +41,7 @@ module tb_cht_data_path;
   logic                               issue;
   logic       [COUNT_BITS-1:0]        dq_free;
   dec_t                               dec5;
+  dec_t                               dec4;
   logic                               mcmd_valid;
   mcmd_t                              mcmd;
   logic       [     WB_BITS:0]        wb_free;
@@ -97,7 +98,8 @@ module tb_cht_data_path;
       .i_salt            (salt),
       .i_issue           (issue),
       .o_dq_free         (dq_free),
-      .i_dec            (dec5),
+      .i_dec_nxt         (dec4),
+      .i_dec             (dec5),
       .i_mcmd_valid      (mcmd_valid),
       .i_mcmd            (mcmd),
       .o_wb_free         (wb_free),
@@ -405,7 +407,8 @@ module tb_cht_data_path;
         end else if (d.kind == DEC_HIT) begin
           x.rsp.resp = RESP_OKAY;
           x.rsp.data = arr[slot];
-          if (latency_at == cyc) x.at = cyc + 1;
+          // pushed from the collection register two cycles after the decision register
+          if (latency_at == cyc) x.at = cyc + 2;
           exp_rsp.push_back(x);
         end else begin
           fb[d.entry] = arr[slot];
@@ -549,17 +552,10 @@ module tb_cht_data_path;
     restore_due = 1'b0;
     if (!rst_n) begin
       dec5 = '0;
+      dec4 = '0;
       for (int i = 0; i < 4; i++) pipe[i] = '0;
     end else begin
-      // decision four cycles after its issue
-      // victims as the tag rows hold them at the decision
-      if (pipe[3].valid && (pipe[3].kind == DEC_FILL || pipe[3].kind == DEC_WALK)) begin
-        slot_t vs;
-        vs = slot_of(pipe[3].bank, pipe[3].set, pipe[3].way);
-        pipe[3].victim_valid = pipe[3].victim_valid && arr.exists(vs);
-        pipe[3].victim_dirty = pipe[3].victim_dirty && arr.exists(vs);
-        if (arr.exists(vs)) pipe[3].victim = arr_tag[vs];
-      end
+      // decision four cycles after its issue, seen one cycle ahead as dec4
       dec5 = pipe[3];
       if (dec5.valid) begin
         tb_rsv--;
@@ -570,6 +566,16 @@ module tb_cht_data_path;
         pipe_epoch[i] = pipe_epoch[i-1];
       end
       pipe[0] = '0;
+
+      // victims as the tag rows hold them at the decision
+      if (pipe[3].valid && (pipe[3].kind == DEC_FILL || pipe[3].kind == DEC_WALK)) begin
+        slot_t vs;
+        vs = slot_of(pipe[3].bank, pipe[3].set, pipe[3].way);
+        pipe[3].victim_valid = pipe[3].victim_valid && arr.exists(vs);
+        pipe[3].victim_dirty = pipe[3].victim_dirty && arr.exists(vs);
+        if (arr.exists(vs)) pipe[3].victim = arr_tag[vs];
+      end
+      dec4 = pipe[3];
 
       // write data one cycle after its request
       if (wdb_req_seen) begin
@@ -805,6 +811,7 @@ module tb_cht_data_path;
     mcmd_valid = 1'b0;
     mcmd = '0;
     dec5 = '0;
+    dec4 = '0;
     for (int e = 0; e < MSHRS; e++) begin
       est[e] = E_FREE;
       fb_err[e] = 1'b0;
