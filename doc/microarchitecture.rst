@@ -286,11 +286,11 @@ A fill buffer slot is reused only after the data path reports ``fb_release`` for
 Execution
 ~~~~~~~~~
 
-A command is chosen one cycle before it executes. The choice is the oldest command, which is the queue head or, with
-an empty queue, the command of ``dec5`` that has not issued yet, the arriving MSHR command, or the command of ``dec4``,
-in that order. The array command registers are loaded at the end of this cycle. For a decision that finds the queue empty they are loaded
-at the same edge and from the same value as ``dec5``, so the decision register is the data command's fan-out register
-and no stage lies between them. Nothing stalls after the choice.
+A command is chosen one cycle before it executes. The choice is the oldest command: the queue head or, with an empty
+queue, the command of ``dec5`` that has not issued yet, the arriving MSHR command, or the command of ``dec4``, in that
+order. The array command registers are loaded at the end of this cycle. For a decision that finds the queue empty they
+are loaded at the same edge and from the same value as ``dec5``, so the decision register is the data command's fan-out
+register and no stage lies between them. Nothing stalls after the choice.
 
 ===== ========= =================================================================================================
 Stage Register  Work
@@ -310,10 +310,11 @@ the first beat comes in cycle 8.
 
 A command that reads the array is not chosen while a command in X or F writes the same slot, or while the command in C
 writes the array, because that write takes the port in the next cycle. A command that reads a fill buffer slot is not
-chosen while a command in X or F writes that slot. A read-merge-write therefore holds a later read of its slot for three
-cycles, and victim reads and FILL installs keep their order with every command around them. An arriving MSHR command and the
-command of ``dec4`` are checked against stage flags only (any array write in X, F or C, any fill buffer write in X or
-F) to keep the logic behind them short. Its writeback entry is allocated a cycle later, at ``dec5``, and is carried from X into F.
+chosen while a command in X or F writes that slot. A read-merge-write therefore holds a later read of its slot for
+three cycles, and victim reads and FILL installs keep their order with every command around them. An arriving MSHR
+command and the command of ``dec4`` are checked against stage flags only (any array write in X, F or C, any fill buffer
+write in X or F) to keep the logic behind them short. A decision chosen from ``dec4`` gets its writeback entry a cycle
+later, at ``dec5``, and carries it from X into F.
 
 Data array
 ~~~~~~~~~~
@@ -331,6 +332,10 @@ returns the AND-OR of its tiles' outputs, which is zero when another group was r
 A registered multiplexer per group was not used because it adds a cycle, which would put the first beat at 9 cycles
 after the split, the limit itself.
 
+The tag and state rows change at the decision, and the array write of a FILL or a write hit lands in stage W, at least
+three cycles later. A testbench that compares the data array with the tag rows through the RAM models must therefore
+let the block settle for a few cycles after the last response (``Harness::drain`` waits 50).
+
 Response queues
 ~~~~~~~~~~~~~~~
 
@@ -339,11 +344,12 @@ row behind a head register that drives the R channel. When the RAM and the head 
 from ``collect_r`` drives R in the cycle it arrives and moves into the head register for its second beat. When only
 the RAM is empty and the head line sends its last beat in that cycle, the response goes straight into the head
 register. Otherwise it is written to the RAM, which is read one cycle ahead of the head so that lines leave back to
-back. A line counts against ``RQ_LINES`` from its push until its last beat, and its space is reserved at issue as
-before. The B queue holds ``BQ_DEPTH`` (8) responses in flops.
+back. The B queue holds ``BQ_DEPTH`` (8) responses in flops.
 
-A line reserved at issue in cycle 1 is pushed in cycle 7 and, behind a full queue, leaves about two cycles per line
-ahead of it. The free count is registered, so the next issue sees the space one cycle after the last beat.
+R space is reserved when an op issues (see Arbiter) and is held until the line's last beat. A read hit therefore holds
+its line from cycle 1 to cycle 8 at the least, and the free count is registered, so an issue sees a freed line one
+cycle after the last beat. A stream of line-read hits needs about seven lines to keep the R channel busy, and
+``RQ_LINES`` is 8.
 
 Address restoration
 ~~~~~~~~~~~~~~~~~~~
