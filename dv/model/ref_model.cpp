@@ -109,14 +109,14 @@ Line RefModel::value(uint64_t line) {
 }
 
 // Every value the line can hold for an observer: each base value with a set of pending
-// writes applied, the set closed under per-bucket arrival order, holding every write whose
+// writes applied, the set closed under per-ID arrival order, holding every write whose
 // B arrived before must_before and none accepted at or after exclude_from.
 std::vector<Line> RefModel::possible(const LineState& ls, uint64_t must_before, uint64_t exclude_from) const {
   std::vector<const PendingWrite*> el;
   for (auto& w : ls.writes)
     if (w.accept < exclude_from) el.push_back(&w);
   std::map<int, std::vector<int>> chains;
-  for (size_t i = 0; i < el.size(); i++) chains[el[i]->bucket].push_back(int(i));
+  for (size_t i = 0; i < el.size(); i++) chains[el[i]->id].push_back(int(i));
   std::vector<std::vector<int>> ch;
   for (auto& kv : chains) ch.push_back(kv.second);
   int must = 0;
@@ -155,7 +155,7 @@ void RefModel::try_collapse(uint64_t line, LineState& ls) {
   (void)line;
   // Fold the oldest writes into the base while their place in the line's order is certain:
   // the B came before every outstanding read was accepted, and before every later write of
-  // another bucket was accepted.
+  // another ID was accepted.
   uint64_t first_read = NEVER;
   for (auto& r : ls.reads) first_read = std::min(first_read, r.accept);
   size_t n = 0;
@@ -164,12 +164,12 @@ void RefModel::try_collapse(uint64_t line, LineState& ls) {
     if (w.b_cycle == NEVER || w.b_cycle >= first_read) break;
     bool certain = true;
     for (size_t j = n + 1; j < ls.writes.size(); j++)
-      if (ls.writes[j].bucket != w.bucket && ls.writes[j].accept <= w.b_cycle) certain = false;
+      if (ls.writes[j].id != w.id && ls.writes[j].accept <= w.b_cycle) certain = false;
     if (!certain) break;
     n++;
   }
   if (n == 0) {
-    // several writes of different buckets overlap in time: keep every outcome once all are done
+    // several writes of different IDs overlap in time: keep every outcome once all are done
     bool all_done = !ls.writes.empty();
     uint64_t last_b = 0;
     for (auto& w : ls.writes) {
@@ -211,7 +211,7 @@ void RefModel::on_reset() {
 }
 
 void RefModel::on_up_accept(const Txn& t) {
-  order_[t.write][t.id & 0xF].push_back(t.serial);
+  order_[t.write][t.id].push_back(t.serial);
   if (!t.legal(h_.cfg)) {
     if (t.domain < h_.cfg.domains) erroneous_by_domain_[t.domain]++;
     return;
@@ -226,7 +226,7 @@ void RefModel::on_up_accept(const Txn& t) {
   if (t.write) {
     PendingWrite w;
     w.serial = t.serial;
-    w.bucket = t.id & 0xF;
+    w.id = t.id;
     w.w = write_bytes(t);
     w.accept = t.accept_cycle;
     ls.writes.push_back(w);
@@ -240,11 +240,11 @@ void RefModel::on_up_accept(const Txn& t) {
 void RefModel::on_up_done(const Txn& t) {
   char buf[600];
 
-  // order within the bucket
-  auto& q = order_[t.write][t.id & 0xF];
+  // order within the ID
+  auto& q = order_[t.write][t.id];
   if (q.empty() || q.front() != t.serial) {
-    snprintf(buf, sizeof buf, "order: %s responded ahead of serial %llu of its bucket %u", where(t).c_str(),
-             q.empty() ? 0ull : (unsigned long long)q.front(), t.id & 0xF);
+    snprintf(buf, sizeof buf, "order: %s responded ahead of serial %llu of its ID %02x", where(t).c_str(),
+             q.empty() ? 0ull : (unsigned long long)q.front(), t.id);
     h_.fail(buf);
     auto it = std::find(q.begin(), q.end(), t.serial);
     if (it != q.end()) q.erase(it);
@@ -335,10 +335,10 @@ void RefModel::on_up_done(const Txn& t) {
     reads_checked_++;
     if (cands.size() > 1) reads_with_choice_++;
     if (match.empty()) {
-      std::set<int> buckets;
-      for (auto& w : ls.writes) buckets.insert(w.bucket);
-      snprintf(buf, sizeof buf, "%s: read data differs from the model (%zu allowed values from %zu base values, %zu pending writes of %zu buckets, %zu reads)\n  beat 0 seen     %s\n  beat 0 expected %s",
-               where(t).c_str(), cands.size(), ls.base.size(), ls.writes.size(), buckets.size(), ls.reads.size(), hex_beat(t.rdata[0]).c_str(),
+      std::set<int> ids;
+      for (auto& w : ls.writes) ids.insert(w.id);
+      snprintf(buf, sizeof buf, "%s: read data differs from the model (%zu allowed values from %zu base values, %zu pending writes of %zu IDs, %zu reads)\n  beat 0 seen     %s\n  beat 0 expected %s",
+               where(t).c_str(), cands.size(), ls.base.size(), ls.writes.size(), ids.size(), ls.reads.size(), hex_beat(t.rdata[0]).c_str(),
                cands.empty() ? "-" : hex_half(cands[0], halves[0]).c_str());
       h_.fail(buf);
     } else if (ls.writes.empty() && ls.base.size() > 1) {
@@ -672,15 +672,13 @@ int RefModel::final_check() {
       snprintf(buf, sizeof buf, "OCCUPANCY[%d] reads %u, the arrays hold %d lines of that owner", d, occ, occ_[size_t(d)]);
       h_.fail(buf);
     }
-    // every legal request counts once as a hit or a miss; whether erroneous requests of a
-    // valid domain count is not specified, so they may or may not
+    // every legal request counts once as a hit or a miss, and erroneous requests count in neither
     uint64_t hits = h_.apb_rd(reg::dom(d, reg::HIT_COUNT));
     uint64_t misses = h_.apb_rd(reg::dom(d, reg::MISS_COUNT));
-    uint64_t lo = legal_by_domain_[size_t(d)] & 0xFFFFFFFFull;
-    uint64_t hi = lo + erroneous_by_domain_[size_t(d)];
-    if ((lo >> 32) == 0 && hi < (1ull << 32) && (hits + misses < lo || hits + misses > hi)) {
+    uint64_t legal = legal_by_domain_[size_t(d)];
+    if (legal < (1ull << 32) && hits + misses != legal) {
       snprintf(buf, sizeof buf, "HIT_COUNT[%d] + MISS_COUNT[%d] = %llu, the domain had %llu legal and %llu erroneous requests",
-               d, d, (unsigned long long)(hits + misses), (unsigned long long)lo,
+               d, d, (unsigned long long)(hits + misses), (unsigned long long)legal,
                (unsigned long long)erroneous_by_domain_[size_t(d)]);
       h_.fail(buf);
     }

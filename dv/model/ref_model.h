@@ -71,7 +71,7 @@ class RefModel : public Observer {
  private:
   struct PendingWrite {
     uint64_t serial;
-    int bucket;
+    int id;
     LineWrite w;
     uint64_t accept = 0;
     uint64_t b_cycle = UINT64_MAX;  // OKAY B seen
@@ -103,7 +103,7 @@ class RefModel : public Observer {
   bool rekey_pending_ = false, rekeyed_ = false;
   std::unordered_map<uint64_t, LineState> lines_;
   std::unordered_set<uint64_t> touched_;  // lines of legal requests since reset
-  // response order per direction and bucket (serials in accept order)
+  // response order per direction and full AXI ID (serials in accept order)
   std::map<int, std::deque<uint64_t>> order_[2];
   std::map<uint8_t, uint64_t> dn_read_line_;  // ARID -> line
   std::map<uint8_t, uint64_t> dn_write_line_; // AWID -> line
