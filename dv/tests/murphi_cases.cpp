@@ -469,7 +469,8 @@ int fillq_full_run(const TestContext& ctx, int offset, int& got_new, std::string
     Line got = line_from_read(*read_x.txn);
     long long sep = (long long)read_x.txn->accept_cycle - (long long)write_x.txn->accept_cycle;
     if (sep != offset) info += fmt("AR accepted %lld cycles after the AW, aimed at %d; ", sep, offset);
-    // a read accepted after the B follows the write; otherwise either order, never a mix
+    // A read accepted after the B follows the write. One accepted before it is outstanding with
+    // the write, so either order is allowed, never a mix (interface.rst, section Ordering).
     if (read_x.txn->accept_cycle > write_x.txn->done_cycle && got != x_new)
       h.fail(fmt("read of X accepted after the write's B differs from the written line at byte %d",
                  first_difference(got, x_new)));
