@@ -374,7 +374,7 @@ module cht_llc
       .i_salt            (salt),
       .i_issue           (op_issue),
       .o_dq_free         (dq_free),
-      .i_dec_nxt         (dec4),
+      .i_dec_nxt         (dec_nxt),
       .i_dec             (dec),
       .i_mcmd_valid      (mcmd_valid),
       .i_mcmd            (mcmd),
