@@ -115,15 +115,31 @@ earlier one has been admitted.
 Flow control
 ~~~~~~~~~~~~
 
-Requests wait in a queue per domain and direction (four entries each). Admission is weighted round-robin over the
-domains with a request ready, and a domain keeps the grant for up to ``WEIGHT`` consecutive admissions. A request is
-ready when its domain has an MSHR token, an MSHR entry is free overall, its response space is free and, for a write, its
-data has all arrived. A domain has ``MSHR_QUOTA - MSHR_IN_USE`` tokens, or none when that is negative. A request holds its
-token until it responds or, if it hit or joined another miss, until its lookup completes.
+Requests wait in a queue per domain and direction (four entries each). A request is ready when its domain has an MSHR
+token, its ID has an entry in the order table or a free one in its domain's partition and, for a write, its data has all
+arrived. A domain has ``MSHR_QUOTA - MSHR_IN_USE`` tokens, or none when that is negative. A request holds its token
+until it responds or, if it hit or joined another miss, until its lookup completes. Admission also needs resources that
+all domains share: a free MSHR entry overall and space in the R queue (reads) or B queue (writes).
+
+Admission is round-robin over the domains in index order, with the queues of erroneous requests last, and each domain
+has a turn of up to ``WEIGHT`` admissions (a weight of 0 counts as 1). A domain keeps its turn while it has a ready
+request and has used less than its weight. When it has no ready request the turn passes to the next domain that has
+one. When a domain has a ready request but a shared resource holds it back, it keeps its turn, and the slot goes to the
+next domain whose request can be admitted without ending that turn. A slot is never left idle while any request can be
+admitted. Among domains that always have a ready request, admissions over any 16 rounds or more split in proportion to
+their weights within 10%. ``MSHR_IN_USE`` counts an admission one cycle after it.
+
+Erroneous requests use no MSHR token and never change any domain's ``MSHR_IN_USE``, ``OCCUPANCY``, ``HIT_COUNT`` or
+``MISS_COUNT``. At most ``ERR_ALLOWANCE`` (2) of them are admitted with their responses not yet in the R or B queue,
+and the rest wait in their queue (two entries per direction). Their queues take part in the round-robin with weight 1.
+An erroneous request keeps its place behind earlier requests of its ID, of any domain, and its SLVERR response follows
+theirs.
 
 AXI4 has no flow control per domain. When the head request of one domain's queue is full, that channel stalls for every
 domain until the queue drains. Requesters are expected to bound their outstanding requests, as cores do. The isolation
-figures in the README are measured under that assumption.
+figures in the README are measured under that assumption. For the same reason, domains that share the AR channel and
+keep more requests outstanding than their queues hold are not always ready, and their admissions follow the channel's
+order rather than their weights.
 
 Timing
 ~~~~~~

@@ -112,6 +112,23 @@ compare, and the ``ORDER_SLOTS`` ID compares of a lookup happen once per channel
 The same-ID guard (``cht_up_guard``) compares the channel's ID with every queued ID of its direction and refuses the
 request while another queue holds that ID.
 
+Admission
+~~~~~~~~~
+
+Admission (``cht_up_admit``) picks one queue head a cycle from registered state. The admission itself is registered, and
+the domain's in-use count, the global entry count and the error allowance take it a cycle later. Each check adds the
+admission in flight to the registered count, so it is conservative by exactly that event. Returns come from the
+registered decision and from the MSHR file's release picker. No path runs from a decision through admission in one
+cycle.
+
+A head is *own-ready* when it is ready by its domain's conditions (token or error allowance, order slot, write data) and
+*eligible* when the shared conditions hold as well (a global entry and response space for its direction). The turn
+register names a participant and counts its admissions in the turn. The turn is kept while its holder is own-ready and
+below its weight. The grant goes to the turn holder when it is eligible and otherwise to the next eligible participant
+after it, which does not count against that participant's weight. When the turn is not kept, it passes to the next
+own-ready participant, which starts its count at one when it is also the one granted. A participant with both a read
+and a write eligible alternates between them.
+
 Tag pipeline
 ------------
 
@@ -226,8 +243,8 @@ Entries
 
 Each admitted request holds one domain token and one global entry count from admission until its decision, and keeps it
 while it holds an MSHR entry. A hit that is due, an error that is due and a merge return both at the decision. An
-erroneous request is admitted without a domain token. When it is held it takes a token of domain ``AxUSER mod
-DOMAINS`` at its decision and returns it with the entry, so MSHR_IN_USE of that domain counts it while it waits.
+erroneous request holds the error allowance instead of a domain token. When it is held, its entry's release returns the
+allowance and the global count (``o_release_error``), and no domain's count changes.
 
 =========== ============================================================================================
 State       Meaning

@@ -185,6 +185,7 @@ module cht_llc
   logic                                                 fb_release_valid;
   mshr_idx_t                                            fb_release_entry;
   logic                                                 release_valid;
+  logic                                                 release_error;
   owner_t                                               release_domain;
   logic                                                 wb_set_valid;
   wb_idx_t                                              wb_set_idx;
@@ -257,6 +258,7 @@ module cht_llc
       .i_mcmd_write    (mcmd.req.is_write),
       .i_mcmd_slot     (mcmd.req.order_slot),
       .i_release_valid (release_valid),
+      .i_release_error (release_error),
       .i_release_domain(release_domain),
       .o_r_free        (r_free),
       .o_b_free        (b_free),
@@ -359,6 +361,7 @@ module cht_llc
       .o_mcmd_valid      (mcmd_valid),
       .o_mcmd            (mcmd),
       .o_release_valid   (release_valid),
+      .o_release_error   (release_error),
       .o_release_domain  (release_domain)
   );
 

@@ -59,6 +59,7 @@ module cht_mshr
 
     // token return
     output logic   o_release_valid,
+    output logic   o_release_error,
     output owner_t o_release_domain
 );
 
@@ -442,6 +443,7 @@ module cht_mshr
 
   assign o_release_valid  = release_pick_valid;
   assign o_release_domain = token_domain[release_pick];
+  assign o_release_error  = head_req[release_pick].is_error;
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin

@@ -7,7 +7,7 @@ module cht_up_admit
     input logic i_clk,
     input logic i_rst_n,
 
-    // ingress heads, the error queues last
+    // ingress heads ready by their own conditions, the error queues last
     input logic [             PARTS-1:0] i_rd_head,
     input logic [             PARTS-1:0] i_wr_head,
     input logic [$clog2(RQ_LINES+1)-1:0] i_r_free,
@@ -30,122 +30,163 @@ module cht_up_admit
     input dec_t   i_dec,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   i_release_valid,
+    input logic   i_release_error,
     input owner_t i_release_domain
 );
 
   localparam logic [PART_BITS-1:0] ERR_PART = PART_BITS'(DOMAINS);
+  localparam int unsigned ERR_BITS = $clog2(ERR_ALLOWANCE + 1);
 
   logic [    DOMAINS-1:0][ QUOTA_BITS-1:0] in_use_r;
   logic [    DOMAINS-1:0][ QUOTA_BITS-1:0] in_use_nxt;
   logic [ QUOTA_BITS-1:0]                  total_r;
   logic [ QUOTA_BITS-1:0]                  total_nxt;
-  logic [  PART_BITS-1:0]                  current_r;
+  logic [   ERR_BITS-1:0]                  errors_r;
+  logic [   ERR_BITS-1:0]                  errors_nxt;
+  logic                                    issued_r;
+  logic [  PART_BITS-1:0]                  issued_part_r;
+
+  logic [  PART_BITS-1:0]                  turn_r;
   logic [WEIGHT_BITS-1:0]                  used_r;
   logic [      PARTS-1:0]                  last_write_r;
 
+  logic [      PARTS-1:0]                  in_flight;
   logic [      PARTS-1:0]                  token;
   logic [      PARTS-1:0][WEIGHT_BITS-1:0] weight;
   logic                                    entry_ok;
+  logic [      PARTS-1:0]                  rd_own;
+  logic [      PARTS-1:0]                  wr_own;
+  logic [      PARTS-1:0]                  own;
   logic [      PARTS-1:0]                  rd_ok;
   logic [      PARTS-1:0]                  wr_ok;
   logic [      PARTS-1:0]                  pick_write;
   logic [      PARTS-1:0]                  eligible;
-  logic [      PARTS-1:0]                  later;
   logic                                    keep;
-  logic [  PART_BITS-1:0]                  next_part;
-  logic                                    any_later;
+  logic [  PART_BITS-1:0]                  next_turn;
+  logic [  PART_BITS-1:0]                  next_eligible;
 
   logic                                    ret_valid;
   logic                                    ret_token;
-  logic                                    hold_error;
+  logic                                    ret_error;
 
-  // tokens and weights per participant
+  // the next participant after start in a mask, start itself last
+  function automatic logic [PART_BITS-1:0] next_after(input logic [PARTS-1:0] mask,
+                                                      input logic [PART_BITS-1:0] start);
+    logic [PART_BITS-1:0] found;
+    found = start;
+    for (int p = PARTS - 1; p >= 0; p--) begin
+      if (mask[p] && (PART_BITS'(p) <= start)) begin
+        found = PART_BITS'(p);
+      end
+    end
+    for (int p = PARTS - 1; p >= 0; p--) begin
+      if (mask[p] && (PART_BITS'(p) > start)) begin
+        found = PART_BITS'(p);
+      end
+    end
+    return found;
+  endfunction
+
+  // Counts take the admission of the previous cycle a cycle late. Each check counts that
+  // admission as well, so it is conservative by exactly the event in flight.
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
+      in_flight[p] = issued_r && (issued_part_r == PART_BITS'(p));
       if (p < DOMAINS) begin
-        token[p]  = in_use_r[p] < i_quota[p];
+        token[p]  = (QUOTA_BITS + 1)'(in_use_r[p]) + (QUOTA_BITS + 1)'(in_flight[p]) <
+            (QUOTA_BITS + 1)'(i_quota[p]);
         weight[p] = (i_weight[p] == '0) ? WEIGHT_BITS'(1) : i_weight[p];
       end else begin
-        token[p]  = 1'b1;
+        token[p]  = (ERR_BITS + 1)'(errors_r) + (ERR_BITS + 1)'(in_flight[p]) <
+            (ERR_BITS + 1)'(ERR_ALLOWANCE);
         weight[p] = WEIGHT_BITS'(1);
       end
     end
   end
 
-  assign entry_ok = total_r < QUOTA_BITS'(MSHRS);
+  assign entry_ok = (QUOTA_BITS + 1)'(total_r) + (QUOTA_BITS + 1)'(issued_r) < (QUOTA_BITS + 1)'(MSHRS);
 
-  // ready heads
+  // own conditions, then the shared entry count and response space
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      rd_ok[p]      = i_rd_head[p] && token[p] && entry_ok && (i_r_free != '0);
-      wr_ok[p]      = i_wr_head[p] && token[p] && entry_ok && (i_b_free != '0);
+      rd_own[p]     = i_rd_head[p] && token[p];
+      wr_own[p]     = i_wr_head[p] && token[p];
+      own[p]        = rd_own[p] || wr_own[p];
+      rd_ok[p]      = rd_own[p] && entry_ok && (i_r_free != '0);
+      wr_ok[p]      = wr_own[p] && entry_ok && (i_b_free != '0);
       pick_write[p] = wr_ok[p] && (!rd_ok[p] || !last_write_r[p]);
       eligible[p]   = rd_ok[p] || wr_ok[p];
-      later[p]      = eligible[p] && (PART_BITS'(p) > current_r);
     end
   end
 
-  // weighted round-robin
-  assign keep = eligible[current_r] && (used_r < weight[current_r]);
+  // A participant keeps its turn while it is ready by its own conditions and has weight left.
+  // When only the shared conditions hold it back, the slot goes to the next eligible participant
+  // and the turn stays.
+  assign keep          = own[turn_r] && (used_r < weight[turn_r]);
+  assign next_turn     = next_after(own, turn_r);
+  assign next_eligible = next_after(eligible, turn_r);
 
-  always_comb begin
-    next_part = '0;
-    any_later = |later;
-    for (int p = PARTS - 1; p >= 0; p--) begin
-      if (any_later ? later[p] : eligible[p]) begin
-        next_part = PART_BITS'(p);
-      end
-    end
-  end
-
-  assign o_valid    = |eligible;
-  assign o_part     = keep ? current_r : next_part;
-  assign o_is_write = pick_write[o_part];
+  assign o_valid       = |eligible;
+  assign o_part        = (keep && eligible[turn_r]) ? turn_r : next_eligible;
+  assign o_is_write    = pick_write[o_part];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      current_r    <= '0;
+      turn_r       <= '0;
       used_r       <= '0;
       last_write_r <= '0;
     end else if (i_issue) begin
       last_write_r[o_part] <= o_is_write;
       if (keep) begin
-        used_r <= used_r + WEIGHT_BITS'(1);
+        used_r <= used_r + WEIGHT_BITS'(o_part == turn_r);
       end else begin
-        current_r <= next_part;
-        used_r    <= WEIGHT_BITS'(1);
+        turn_r <= next_turn;
+        used_r <= WEIGHT_BITS'(o_part == next_turn);
       end
     end
   end
 
-  // returns at the decision
-  assign ret_valid  = i_dec.valid && (i_dec.op == OP_NEW)
-                   && ((i_dec.kind == DEC_HIT) || (i_dec.kind == DEC_ERR) || (i_dec.kind == DEC_MISS_MERGE));
+  // returns at the decision; an erroneous request uses the error allowance, never a domain token
+  assign ret_valid = i_dec.valid && (i_dec.op == OP_NEW)
+                  && ((i_dec.kind == DEC_HIT) || (i_dec.kind == DEC_ERR) || (i_dec.kind == DEC_MISS_MERGE));
   assign ret_token = ret_valid && !i_dec.req.is_error;
+  assign ret_error = ret_valid && i_dec.req.is_error;
 
-  // An error held for its turn is released by its MSHR entry like any request, with its domain. It is admitted without a
-  // token, so it takes one of its domain here, and the release returns it.
-  assign hold_error = i_dec.valid && (i_dec.op == OP_NEW) && (i_dec.kind == DEC_ERR_HOLD) && i_dec.req.is_error;
+  // admission event, applied a cycle late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_r <= 1'b0;
+    end else begin
+      issued_r <= i_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    issued_part_r <= o_part;
+  end
 
   // in-use counts
   always_comb begin
     for (int d = 0; d < DOMAINS; d++) begin
       in_use_nxt[d] = in_use_r[d]
-                    + QUOTA_BITS'(i_issue && (o_part == PART_BITS'(d)))
-                    + QUOTA_BITS'(hold_error && (i_dec.req.domain == owner_t'(d)))
+                    + QUOTA_BITS'(in_flight[d])
                     - QUOTA_BITS'(ret_token && (i_dec.req.domain == owner_t'(d)))
-                    - QUOTA_BITS'(i_release_valid && (i_release_domain == owner_t'(d)));
+                    - QUOTA_BITS'(i_release_valid && !i_release_error && (i_release_domain == owner_t'(d)));
     end
-    total_nxt = total_r + QUOTA_BITS'(i_issue) - QUOTA_BITS'(ret_valid) - QUOTA_BITS'(i_release_valid);
+    total_nxt  = total_r + QUOTA_BITS'(issued_r) - QUOTA_BITS'(ret_valid) - QUOTA_BITS'(i_release_valid);
+    errors_nxt = errors_r + ERR_BITS'(in_flight[ERR_PART]) - ERR_BITS'(ret_error)
+               - ERR_BITS'(i_release_valid && i_release_error);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_use_r <= '0;
       total_r  <= '0;
+      errors_r <= '0;
     end else begin
       in_use_r <= in_use_nxt;
       total_r  <= total_nxt;
+      errors_r <= errors_nxt;
     end
   end
 
@@ -155,7 +196,7 @@ module cht_up_admit
   logic [QUOTA_BITS+3:0] domain_sum;
 
   always_comb begin
-    domain_sum = '0;
+    domain_sum = (QUOTA_BITS + 4)'(errors_r);
     for (int d = 0; d < DOMAINS; d++) begin
       domain_sum = domain_sum + (QUOTA_BITS + 4)'(in_use_r[d]);
     end
@@ -163,30 +204,41 @@ module cht_up_admit
 
   a_issue_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_valid);
+  a_issue_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> eligible[o_part]);
   a_total_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) total_r <= QUOTA_BITS'(MSHRS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (QUOTA_BITS + 1)'(total_r) + (QUOTA_BITS + 1)'(issued_r) <= (QUOTA_BITS + 1)'(MSHRS));
+  a_errors_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(errors_r) + 32'(in_flight[ERR_PART]) <= ERR_ALLOWANCE);
   a_total_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     domain_sum <= (QUOTA_BITS + 4)'(total_r));
   a_total_return :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (total_r + QUOTA_BITS'(i_issue)) >= (QUOTA_BITS'(ret_valid) + QUOTA_BITS'(i_release_valid)));
+    (total_r + QUOTA_BITS'(issued_r)) >= (QUOTA_BITS'(ret_valid) + QUOTA_BITS'(i_release_valid)));
+  a_error_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ERR_BITS + 1)'(errors_r) + (ERR_BITS + 1)'(in_flight[ERR_PART]) >=
+      (ERR_BITS + 1)'(ret_error) + (ERR_BITS + 1)'(i_release_valid && i_release_error));
   a_release_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release_valid |-> (32'(i_release_domain) < DOMAINS));
+    i_release_valid && !i_release_error |-> (32'(i_release_domain) < DOMAINS));
   a_return_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ret_token || hold_error |-> (32'(i_dec.req.domain) < DOMAINS));
+    ret_token |-> (32'(i_dec.req.domain) < DOMAINS));
   a_part_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_part <= ERR_PART));
+  a_turn_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_r <= ERR_PART);
 
   for (genvar d = 0; d < DOMAINS; d++) begin : g_domain_check
     logic [QUOTA_BITS:0] gain;
     logic [QUOTA_BITS:0] loss;
-    assign gain = (QUOTA_BITS + 1)'(in_use_r[d]) + (QUOTA_BITS + 1)'(i_issue && (o_part == PART_BITS'(d)))
-                + (QUOTA_BITS + 1)'(hold_error && (i_dec.req.domain == owner_t'(d)));
+    assign gain = (QUOTA_BITS + 1)'(in_use_r[d]) + (QUOTA_BITS + 1)'(in_flight[d]);
     assign loss = (QUOTA_BITS + 1)'(ret_token && (i_dec.req.domain == owner_t'(d)))
-                + (QUOTA_BITS + 1)'(i_release_valid && (i_release_domain == owner_t'(d)));
+                + (QUOTA_BITS + 1)'(i_release_valid && !i_release_error && (i_release_domain == owner_t'(d)));
     a_token_return :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) gain >= loss);
     a_token_bound :

@@ -33,7 +33,7 @@ module cht_up_check
 
   assign o_error = !(single_beat || incr_pair || wrap_pair) || !domain_ok;
   assign o_first_half = i_offset[HALF_BIT];
-  // an erroneous request outside the domain range is charged to domain user mod DOMAINS while it is held
+  // the domain of an erroneous request is carried but never counted
   assign o_domain = owner_t'(i_user[DOMAIN_BITS-1:0]);
 
 endmodule

@@ -70,6 +70,7 @@ module cht_up_port
     input logic        i_mcmd_write,
     input order_slot_t i_mcmd_slot,
     input logic        i_release_valid,
+    input logic        i_release_error,
     input owner_t      i_release_domain,
 
     // response space
@@ -438,6 +439,7 @@ module cht_up_port
       .i_issue         (i_new_issue),
       .i_dec           (i_dec),
       .i_release_valid (i_release_valid),
+      .i_release_error (i_release_error),
       .i_release_domain(i_release_domain)
   );
 

@@ -1,5 +1,5 @@
 #!/bin/bash
-# sanity test of the upstream port; pass a define set as the first argument
+# sanity test of the upstream port and grant order of its arbiter; pass a define set as the first argument
 cd "$(dirname "$0")/../../.." || exit 1
 defs=${1:-}
 up=${UP_RTL:-rtl}
@@ -12,4 +12,6 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 -Irtl 
   $up/cht_up_admit.sv $up/cht_up_rsp.sv $up/cht_up_port.sv dv/unit/up/tb_up_port.sv \
   --top-module tb_up_port --Mdir "$out" -o tb_up_port >"$out.build.log" 2>&1 || { tail -30 "$out.build.log"; echo "FAIL build"; exit 1; }
 "$out/tb_up_port" +verilator+seed+${SEED:-1} | tee "$out.log"
-grep -q '^PASS' "$out.log" && ! grep -q -E 'Assertion failed|%Error' "$out.log"
+grep -q '^PASS' "$out.log" && ! grep -q -E 'Assertion failed|%Error' "$out.log" || exit 1
+# grant order of the admission arbiter
+bash dv/unit/up/run_admit.sh "$defs"

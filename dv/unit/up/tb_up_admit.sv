@@ -39,11 +39,60 @@ module tb_up_admit;
       .i_issue         (issue),
       .i_dec          (dec5),
       .i_release_valid (release_valid),
+      .i_release_error (1'b0),
       .i_release_domain(release_domain)
+  );
+
+  // second arbiter: domain 0 reads with weight 3, domain 1 writes with weight 1, R space comes and goes
+  localparam int unsigned SHARED_GRANTS = 2000;
+  localparam int unsigned READER = 0;
+  localparam int unsigned WRITER = 1;
+
+  logic   [  DOMAINS-1:0][ QUOTA_BITS-1:0] quota2;
+  logic   [  DOMAINS-1:0][WEIGHT_BITS-1:0] weight2;
+  logic   [  DOMAINS-1:0][ QUOTA_BITS-1:0] in_use2;
+  logic                                    valid2;
+  logic   [PART_BITS-1:0]                  part2;
+  logic                                    is_write2;
+  logic                                    issue2 = 0;
+  logic                                    release2 = 0;
+  owner_t                                  release2_domain = '0;
+  logic   [    PARTS-1:0]                  rd_head2;
+  logic   [    PARTS-1:0]                  wr_head2;
+  logic   [$clog2(RQ_LINES+1)-1:0]         r_free2 = '0;
+
+  assign rd_head2 = PARTS'(1) << READER;
+  assign wr_head2 = PARTS'(1) << WRITER;
+
+  cht_up_admit u_shared (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_rd_head       (rd_head2),
+      .i_wr_head       (wr_head2),
+      .i_r_free        (r_free2),
+      .i_b_free        (($clog2(BQ_DEPTH + 1))'(1)),
+      .i_quota         (quota2),
+      .i_weight        (weight2),
+      .o_in_use        (in_use2),
+      .o_valid         (valid2),
+      .o_part          (part2),
+      .o_is_write      (is_write2),
+      .i_issue         (issue2),
+      .i_dec           ('0),
+      .i_release_valid (release2),
+      .i_release_error (1'b0),
+      .i_release_domain(release2_domain)
   );
 
   int expected[$];
   int errors = 0;
+  int shared_grants = 0;
+  int reader_run = 0;
+  int reader_grants = 0;
+  int writer_turns = 0;
+  int writer_borrowed = 0;
+  bit shared_done = 0;
+  int granted2 = -1;
   int last_dir[PARTS];
 
   function automatic int weight_of(int p);
@@ -58,6 +107,14 @@ module tb_up_admit;
       quota[d]  = QUOTA_BITS'(MSHRS / DOMAINS);
       weight[d] = WEIGHT_BITS'((d * 3) % 5);
     end
+    for (int d = 0; d < DOMAINS; d++) begin
+      quota2[d]  = '0;
+      weight2[d] = '0;
+    end
+    quota2[READER]  = QUOTA_BITS'(MSHRS / 2);
+    quota2[WRITER]  = QUOTA_BITS'(MSHRS / 2);
+    weight2[READER] = WEIGHT_BITS'(3);
+    weight2[WRITER] = WEIGHT_BITS'(1);
     quota[BLOCKED]  = '0;
     quota[LIMITED]  = QUOTA_BITS'(LIMITED_QUOTA);
     weight[LIMITED] = WEIGHT_BITS'(3);
@@ -119,10 +176,69 @@ module tb_up_admit;
             errors++;
             $display("ERROR: limited domain holds %0d", in_use[LIMITED]);
           end
-          if (errors == 0) $display("PASS %0d grants", ISSUES);
+          wait (shared_done);
+          if (writer_borrowed == 0 || writer_turns == 0) begin
+            errors++;
+            $display("ERROR: R space never held the reader back while it had its turn");
+          end
+          $display("shared: reader %0d grants, writer %0d turns and %0d slots while R space was out",
+                   reader_grants, writer_turns, writer_borrowed);
+          if (errors == 0) $display("PASS %0d grants, %0d grants with R space coming and going", ISSUES,
+                                    SHARED_GRANTS);
           else $display("FAIL %0d errors", errors);
           $finish;
         end
+      end
+    end
+  end
+
+  // R space is out for one or two cycles of every five; tokens come back the next cycle
+  always @(negedge clk) begin
+    issue2 <= rst_n && valid2;
+    r_free2 <= ($urandom_range(0, 4) < 2) ? '0 : ($clog2(RQ_LINES + 1))'(1);
+    release2 <= granted2 >= 0;
+    release2_domain <= owner_t'(granted2);
+    granted2 = -1;
+  end
+
+  // The reader keeps its turn through cycles without R space: the writer then gets the slot, and
+  // gets a turn of its own only after three reader grants, so the reader has three grants for
+  // every writer turn.
+  always @(posedge clk) begin
+    if (rst_n && issue2) granted2 = int'(part2);
+    if (rst_n && !shared_done) begin
+      if (!valid2) begin
+        errors++;
+        $display("ERROR: shared arbiter idle with the writer ready");
+      end
+      if (issue2) begin
+        if (int'(part2) == READER) begin
+          if (r_free2 == '0) begin
+            errors++;
+            $display("ERROR: reader granted without R space");
+          end
+          reader_run++;
+          reader_grants++;
+          if (reader_run > 3) begin
+            errors++;
+            $display("ERROR: reader granted %0d times in one turn", reader_run);
+          end
+        end else if (int'(part2) == WRITER) begin
+          if (reader_run == 3) begin
+            writer_turns++;
+            reader_run = 0;
+          end else if (r_free2 == '0) begin
+            writer_borrowed++;
+          end else begin
+            errors++;
+            if (errors < 10) $display("ERROR: writer took a turn after %0d reader grants", reader_run);
+          end
+        end else begin
+          errors++;
+          $display("ERROR: shared arbiter granted participant %0d", part2);
+        end
+        shared_grants++;
+        if (shared_grants == SHARED_GRANTS) shared_done = 1;
       end
     end
   end

@@ -80,6 +80,7 @@ module tb_up_port;
   logic                            mcmd_write = 0;
   order_slot_t                     mcmd_slot = '0;
   logic                            release_valid = 0;
+  logic                            release_error = 0;
   owner_t                          release_domain = '0;
   logic   [$clog2(RQ_LINES+1)-1:0] r_free;
   logic   [$clog2(BQ_DEPTH+1)-1:0] b_free;
@@ -141,6 +142,7 @@ module tb_up_port;
       .i_mcmd_write    (mcmd_write),
       .i_mcmd_slot     (mcmd_slot),
       .i_release_valid (release_valid),
+      .i_release_error (release_error),
       .i_release_domain(release_domain),
       .o_r_free        (r_free),
       .o_b_free        (b_free),
@@ -177,7 +179,10 @@ module tb_up_port;
   order_slot_t    out_slot        [        2] [    256];
   int             seq = 0;
   int             model_in_use    [  DOMAINS];
+  int             shown_in_use    [  DOMAINS];
   int             model_total = 0;
+  int             model_errors = 0;
+  int             admitted_last = -1;
   int ar_accepted = 0, aw_accepted = 0, r_done = 0, b_done = 0;
   int      r_beat = 0;
   expect_t r_cur;
@@ -274,6 +279,7 @@ module tb_up_port;
       quota[d] = QUOTA_BITS'((d % 3 == 0) ? 1 : MSHRS / DOMAINS);
       weight[d] = WEIGHT_BITS'(d % 4);
       model_in_use[d] = 0;
+      shown_in_use[d] = 0;
     end
     for (int n = 0; n < REQUESTS; n++) begin
       ar_todo_q.push_back(random_req());
@@ -463,7 +469,9 @@ module tb_up_port;
           slot_expect[new_req.wdb_slot] = e;
         end
         if (model_total >= MSHRS) fail("admitted past the global count");
+        if (new_req.is_error && model_errors >= ERR_ALLOWANCE) fail("error admitted past its allowance");
         if (!new_req.is_error) model_in_use[int'(new_req.domain)]++;
+        if (new_req.is_error) model_errors++;
         model_total++;
         check_slot(new_req);
         j.req   = new_req;
@@ -483,16 +491,27 @@ module tb_up_port;
         pipe_q.push_back(j);
       end
 
-      // returns, after the token check that saw the counts before them
+      // the registers count an admission a cycle after it
+      if (admitted_last >= 0) shown_in_use[admitted_last]++;
+      admitted_last = (new_issue && !new_req.is_error) ? int'(new_req.domain) : -1;
+
+      // returns, after the token check that saw the counts before them; errors never touch a domain
       if (dec5.valid && dec5.op == OP_NEW) begin
-        if ((dec5.kind == DEC_HIT || dec5.kind == DEC_MISS_MERGE) && !dec5.req.is_error)
+        if ((dec5.kind == DEC_HIT || dec5.kind == DEC_MISS_MERGE) && !dec5.req.is_error) begin
           model_in_use[int'(dec5.req.domain)]--;
+          shown_in_use[int'(dec5.req.domain)]--;
+        end
         if (dec5.kind == DEC_HIT || dec5.kind == DEC_ERR || dec5.kind == DEC_MISS_MERGE)
           model_total--;
-        if (dec5.kind == DEC_ERR_HOLD) model_in_use[int'(dec5.req.domain)]++;
+        if (dec5.kind == DEC_ERR) model_errors--;
       end
       if (release_valid) begin
-        model_in_use[int'(release_domain)]--;
+        if (release_error) begin
+          model_errors--;
+        end else begin
+          model_in_use[int'(release_domain)]--;
+          shown_in_use[int'(release_domain)]--;
+        end
         model_total--;
       end
     end
@@ -502,8 +521,8 @@ module tb_up_port;
   always @(negedge clk) begin
     if (rst_n) begin
       for (int d = 0; d < DOMAINS; d++) begin
-        if (int'(in_use[d]) != model_in_use[d])
-          fail($sformatf("in_use[%0d] %0d, model %0d", d, in_use[d], model_in_use[d]));
+        if (int'(in_use[d]) != shown_in_use[d])
+          fail($sformatf("in_use[%0d] %0d, model %0d", d, in_use[d], shown_in_use[d]));
       end
     end
   end
@@ -621,6 +640,7 @@ module tb_up_port;
           end
           if (j.frees_entry) begin
             release_valid  <= 1'b1;
+            release_error  <= j.req.is_error;
             release_domain <= j.req.domain;
           end
         end
