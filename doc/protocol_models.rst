@@ -55,25 +55,37 @@ Pipeline model
 --------------
 
 The pipeline model has one bank with one set of one way and the same two lines. Each ``clock`` step is one cycle. The
-arbiter issues at most one op (FILL, then REPLAY, then NEW) when its reservations are free, and no op in the cycle two after
-a FILL. Ops pass the hash stage, read the 1RW tag row and the 1R1W state row in stage 3, and decide in stage 4 on the row
-with the stage-5 bypass (tag and state) and the stage-6 bypass (state). The decision updates the MSHR file, the order
-counters and the line CAM at the end of stage 4. Stage 5 writes the tag and state rows and queues the data command, and the
-pipeline command enters the queue before the MSHR command of the same cycle. The data path executes one command at a time
-with one array access a cycle, and a read-merge-write or a FILL with a dirty victim holds the queue for a second cycle while
-its write lands.
+arbiter issues at most one op (FILL, then REPLAY, then NEW) when its reservations are free, and no op in the cycle three
+after a FILL, because that op would read the tag row in the cycle the FILL writes it. Ops pass the hash stage and read the
+1RW tag row and the 1R1W state row in stage 3.
+
+Stage 4 compares on the row read in stage 3 with the stage-6 bypass (tag and state), the stage-7 bypass (state) and the
+row written by the decision that stage 5 makes in the same cycle. It looks up the line CAM (the line entry of the op's line
+and whether it accepts targets) and the line's WAIT tail, and registers the row and this view. The decision of the same
+cycle is forwarded into the view, so ops at stages 4 and 5 are both ahead of an op at stage 3. Stage 5 decides on the
+registered row and view. It updates the MSHR file, the order counters and the line CAM, and takes the op's ticket. Stage 6
+writes the tag and state rows and queues the data command, and the pipeline command enters the queue before the MSHR command
+of the same cycle. The data path executes one command at a time with one array access a cycle, and a read-merge-write or a
+FILL with a dirty victim holds the queue for a second cycle while its write lands.
+
+The view does not follow what the MSHR file does on its own between the lookup and the decision: a FILL pick, a target's
+service and a memory response. A FILL reads its entry's dirty bit when it is picked and carries it to its decision, where
+it sets the installed row's dirty bit or decides the writeback of a bypassed line. The MSHR file therefore picks no FILL of
+an entry, and serves no entry's last target, in a cycle in which stages 3 to 5 hold a NEW or REPLAY op to the entry's line.
+A memory error that arrives between the lookup and the decision is not in the view either, and the request then merges
+into the failed entry and completes with it.
 
 A FILL reserves a writeback entry when it issues. A FILL with a dirty victim, or a FILL_BYPASS of a dirty line, allocates
-that entry and announces the victim's line (``wb_set``) in its stage 5, and a clean one releases the reservation at its
+that entry and announces the victim's line (``wb_set``) in its stage 6, and a clean one releases the reservation at its
 decision. The entry takes the victim's data when the data path executes the command and sends its AW only after that.
 Every line entry keeps one hazard bit per writeback entry. The bit is set when the entry allocates and a writeback of its
 line is announced, at an earlier edge or at the same one, and when a later announcement matches its line. The B response
 of the writeback clears it.
 
 The MSHR file picks the lowest ready entry for its one command a cycle and issues memory reads as soon as their hazards
-clear. The arbiter sees no FILL request of an entry with a hazard, nor of one whose line matches a NEW or REPLAY op in the
-compare stage. Domain 1 has an empty way mask as in the message model. Requests arrive into one ingress queue, memory
-answers reads and writes after any delay, one read in a run may fail, and the upstream queues drain at any time.
+clear. The arbiter sees no FILL request of an entry with a hazard. Domain 1 has an empty way mask as in the message model.
+Requests arrive into one ingress queue, memory answers reads and writes after any delay, one read in a run may fail, and
+the upstream queues drain at any time.
 
 =================== ===== ==============================================
 Size                Value Meaning
@@ -90,7 +102,10 @@ Size                Value Meaning
 
 The pipeline model leaves out the re-key, so it has no PROBE, PROBE_OLD or WALK op and no second epoch. It has one
 ingress queue instead of admission over domains, deterministic arbitration by entry index, no erroneous requests, no B
-error responses, no quotas and no replacement state. It checks no latency or throughput figure.
+error responses, no quotas and no replacement state. Responses are ordered per direction, which is the case of one ID,
+not through the per-ID order table. The arbiter reads the queue and response space of the current cycle, not the
+registered credits of the RTL, and the MSHR file's picker has no cycle of latency. The model checks no latency or
+throughput figure and not the depth of the R queue.
 
 Properties
 ----------
@@ -107,8 +122,10 @@ data                    The value of a line is a counter of the writes ordered b
 order                   Within a bucket, responses leave in AXI request order and in ticket order.
 downstream              No memory read of a line is issued while a writeback of that line is in flight, and
                         no writeback of a line starts while a read of it is outstanding.
-pipeline                The compare stage sees every tag and state write of every op ahead of it, and the tag
-                        bank is never read in the cycle of a FILL's tag write (pipeline model only).
+pipeline                The compare and decide stages see every tag and state write of every op ahead of them,
+                        and the tag bank is never read in the cycle of a FILL's tag write. A partial write
+                        never merges into an entry after the entry's FILL has read its dirty bit, at the pick
+                        or at the same edge (pipeline model only).
 messages                Memory data for an entry that issued no read, a FILL decision for an entry that is not
                         FILLING or has an unserved target, a fill buffer release for an entry that is not in
                         DRAIN, and writeback data for an entry whose line is not announced are errors.
@@ -120,30 +137,34 @@ deadlock                No reachable state lacks an enabled rule except the one 
 Results
 -------
 
-Measured with ``make -C model`` on a shared eight-core host under a load average of about 15, four verifier threads.
+Measured with ``make model`` on a shared eight-core host under a load average of about 30, four verifier threads.
 
 ============== ============ ============== ==========
 Model          States       Rules fired    Time (s)
 ============== ============ ============== ==========
-``cht_msg``    3,879,417    14,313,217     126
-``cht_pipe``   1,226,013    2,696,787      24
+``cht_msg``    3,879,417    14,313,217     230
+``cht_pipe``   1,642,769    3,558,403      126
 ============== ============ ============== ==========
 
-Both report no error. With both models running at once on the same host, the runs took 193 s and 65 s.
+Both report no error. The message model took 126 s on the same host under a load average of about 15.
 
 ``make -C model as-written`` flips one constant in a copy of a model and runs the verifier with one thread. Each copy
-stops at its first error, within ten seconds after compilation.
+stops at its first error, within fifteen seconds after compilation.
 
 =========================== ========== ========================= ============== ===========================================
 Constant set to false       Model      Rule removed              States         Fault reported
 =========================== ========== ========================= ============== ===========================================
 ``ANNOUNCE_AT_DECISION``    message    1                         109,688        memory read during a writeback
-``ANNOUNCE_STAGE5``         pipeline   1                         269,974        memory read during a writeback
-``FILL_WITHHOLD``           pipeline   2                         210,075        FILL decides with a target not served
+``ANNOUNCE_STAGE6``         pipeline   1                         403,137        memory read during a writeback
+``FILL_WITHHOLD``           pipeline   2                         279,639        partial write merges after the FILL read
+                                                                                its dirty bit
 =========================== ========== ========================= ============== ===========================================
 
 With ``ANNOUNCE_AT_DECISION`` false, a victim's line is announced by a separate step at any later time. With
-``ANNOUNCE_STAGE5`` false, it is announced when the data path writes the victim's data.
+``ANNOUNCE_STAGE6`` false, it is announced when the data path writes the victim's data. With ``FILL_WITHHOLD`` false,
+the first counterexample is a partial write that looks up its entry in FILLQ at stage 4 while the FILL is picked, and
+merges at stage 5. The checker reports it at the merge, a step before the FILL's decision would report the unserved
+target, so the variant passes on either message.
 
 ``make -C model broken`` breaks one rule in a copy of a model and passes only if the checker reports the expected fault
 for each of the following.
@@ -158,10 +179,16 @@ the MSHR file ignores known writebacks                message    memory read dur
 the cross-domain guard of the upstream port is off    message    order
 PROBE_OLD never hits                                  message    ownership or data
 no FILL bubble                                        pipeline   tag bank read in a tag write cycle
-no stage-5 tag bypass                                 pipeline   compare stage misses a write
-no stage-6 state bypass                               pipeline   compare stage misses a write
+no stage-6 tag bypass                                 pipeline   compare stage misses a write
+no stage-7 state bypass                               pipeline   compare stage misses a write
+no forward of the stage-5 decision into stage 4       pipeline   compare stage misses a write
 an announcement misses an entry allocated at its edge pipeline   memory read during a writeback
-the FILL withholding looks at NEW ops only            pipeline   FILL with an unserved target
+the FILL withholding looks at NEW ops only            pipeline   partial write merges after the FILL read
+                                                                 its dirty bit, or FILL with an unserved
+                                                                 target
+the FILL withholding looks at stage 4 only            pipeline   partial write merges after the FILL read
+                                                                 its dirty bit
+last-target service is not withheld                   pipeline   deadlock or liveness
 ===================================================== ========== ===========================================
 
 Rules settled by the models
@@ -170,20 +197,22 @@ Rules settled by the models
 The first two rules fix counterexamples of the design as written, and ``make -C model as-written`` reproduces both. The
 others settle what the Microarchitecture document leaves open.
 
-#. The data path allocates the writeback entry of a dirty victim and announces its line in stage 5 of the FILL,
-   FILL_BYPASS or WALK that evicts it. The MSHR file compares the announced line with every live entry, including one
+#. The data path allocates the writeback entry of a dirty victim and announces its line in the stage after the decision
+   (stage 6) of the FILL, FILL_BYPASS or WALK that evicts it. The MSHR file compares the announced line with every live entry, including one
    allocated at the same edge. A request to the line that decides before the evicting op finds the line in the cache, and
    one that decides after it finds the writeback. When the line is announced only as the data path executes the command,
    a non-allocating write's writeback or an evicted dirty line is still in the data command queue when a later miss to
    the same line decides, and the miss reads stale memory.
 #. An entry in FILLQ accepts a target and returns to READY to serve it. The MSHR file withholds the entry's FILL request
-   in every cycle in which the compare stage holds a NEW or REPLAY op to the entry's line, so a FILL never issues in the
-   cycle a merge lands on its entry. Without the withholding, a request that decides in the cycle the FILL issues joins
-   the entry on the registered MSHR state, and the FILL installs the line without serving it.
+   in every cycle in which stages 3 to 5 hold a NEW or REPLAY op to the entry's line, so a FILL is never picked between
+   the lookup of a merge and its decision. Without the withholding, a request that looked the entry up before the pick
+   joins it after the FILL has read its dirty bit, and the FILL installs the line without serving it.
 #. The line CAM does not match an entry in DRAIN. A miss to that line allocates a new entry.
-#. An entry whose memory read failed accepts no targets in the models. A request to its line waits on it and replays
-   when it is freed. The RTL accepts such a target and instead holds back the entry's last service while the compare
-   stage holds an op to its line. The models do not check that mechanism.
+#. An entry whose memory read failed accepts no targets at the lookup in the models. A request to its line waits on it
+   and replays when it is freed. The RTL accepts such a target. The service of any entry's last target is held back
+   while stages 3 to 5 hold an op to its line, because a request that found the line entry at stage 4 would otherwise
+   wait on an entry freed before its decision. The pipeline model checks this withholding, and the message model
+   does not.
 #. When the last target's service and a merge meet at one edge, the entry stays READY, because the last-target test uses
    the target count that includes the merge.
 #. A line entry keeps its allocating request's domain token and entry count until it is FREE, after DRAIN. A HELD or WAIT
@@ -192,10 +221,10 @@ others settle what the Microarchitecture document leaves open.
 #. The FILL of an entry uses the domain of its target 0.
 #. A REPLAY in flight leaves its entry in WAIT without a predecessor, so a WAIT entry behind it keeps waiting until the
    replay decides.
-#. A due pipeline push commits its bucket's done counter at the end of the compare cycle, and an MSHR push at the end of
+#. A due pipeline push commits its bucket's done counter at the end of the decide cycle, and an MSHR push at the end of
    the cycle its command is queued. A same-bucket hit one cycle behind a due hit is therefore due as well.
 #. A FILL whose victim is clean, or that bypasses a clean line, releases its writeback reservation at its decision.
-   The RTL releases it in stage 5 and its free count follows a cycle later, so the models free entries up to two cycles
+   The RTL releases it in the stage after the decision and its free count follows a cycle later, so the models free entries up to two cycles
    early. This affects only progress and throughput.
 
 Review coverage
@@ -215,6 +244,7 @@ Miss in flight across the epoch flip lands in the wrong set   message       part
 Quota rewrite oversubscribes the MSHR file                    both          partly, global entry count only
 Response space held while memory is read                      both          small response queues, liveness
 FILL bubble missing from the miss slot count                  pipeline      tag port check with the bubble
+Partial write merges after its entry's FILL is picked         pipeline      merge check at the decision, data check
 Primed-set count biased by replacement history                none          a test procedure, not modelled
 Replayed request joins a target list behind a younger one     both          liveness fails without the WAIT tail rule
 FILL reserving response space for all targets deadlocks       both          targets served singly, liveness

@@ -4,12 +4,14 @@ CC ?= gcc
 THREADS ?= 4
 TIMEOUT ?= 300
 MODELS := cht_msg cht_pipe
+comma := ,
 
-# each entry: variant name, model, constant to flip, message the checker must report
+# each entry: variant name, model, constant to flip, message the checker must report (alternatives
+# separated by |)
 AS_WRITTEN := \
   msg_late_announce:cht_msg:ANNOUNCE_AT_DECISION:memory.read.issued.while.a.writeback \
-  pipe_late_announce:cht_pipe:ANNOUNCE_STAGE5:memory.read.issued.while.a.writeback \
-  pipe_no_withhold:cht_pipe:FILL_WITHHOLD:FILL.decides.with.a.target.not.served
+  pipe_late_announce:cht_pipe:ANNOUNCE_STAGE6:memory.read.issued.while.a.writeback \
+  pipe_no_withhold:cht_pipe:FILL_WITHHOLD:FILL.decides.with.a.target.not.served|partial.write.merges.into.an.entry
 
 .PHONY: all as-written broken clean $(MODELS)
 
@@ -44,8 +46,8 @@ as-written:
 	  $(RUMUR) --quiet --threads 1 --deadlock-detection stuck --output $(BUILD)/aw_$$name.c $(BUILD)/aw_$$name.m || exit 1; \
 	  $(CC) -O2 -mcx16 -o $(BUILD)/aw_$$name $(BUILD)/aw_$$name.c -lpthread || exit 1; \
 	  timeout $(TIMEOUT) $(BUILD)/aw_$$name > $(BUILD)/aw_$$name.log 2>&1; \
-	  if grep -q "$$msg" $(BUILD)/aw_$$name.log; then \
-	    echo "$$name: counterexample reproduced ($$msg)"; \
+	  if found=$$(grep -oE "$$msg" $(BUILD)/aw_$$name.log | head -1) && [ -n "$$found" ]; then \
+	    echo "$$name: counterexample reproduced ($$found)"; \
 	  else \
 	    echo "$$name: FAIL, counterexample not found"; exit 1; \
 	  fi; \
@@ -71,11 +73,14 @@ broken:
 	$(call broken_variant,msg_no_domain_guard,cht_msg,s/^ *& !queued_elsewhere.*$$//,leave in request order)
 	$(call broken_variant,msg_probe_blind,cht_msg,s/if holds_old\(ent\[e\].line\) then/if false then/,at most one owner|a memory miss has no cached copy|last write)
 	$(call broken_variant,pipe_no_bubble,cht_pipe,s/FILL_BUBBLE: true/FILL_BUBBLE: false/,tag bank read in the cycle)
-	$(call broken_variant,pipe_no_stage5_tag,cht_pipe,s/if p5.valid & p5.wr_tag then row.tag/if false then row.tag/,compare stage misses)
-	$(call broken_variant,pipe_no_stage6_state,cht_pipe,s/elsif p6.valid & p6.wr_state then/elsif false then/,compare stage misses)
-	$(call broken_variant,pipe_no_wait_tail,cht_pipe,s/if wtail\[l\] != MSHRS then/if false then/,deadlock|liveness property)
+	$(call broken_variant,pipe_no_stage6_tag,cht_pipe,s/if p6.valid & p6.wr_tag then row.tag/if false then row.tag/,compare stage misses)
+	$(call broken_variant,pipe_no_stage7_state,cht_pipe,s/elsif p7.valid & p7.wr_state then/elsif false then/,compare stage misses)
+	$(call broken_variant,pipe_no_decision_forward,cht_pipe,s/if act.valid & act.wr_tag then row.tag/if false then row.tag/,compare stage misses)
+	$(call broken_variant,pipe_no_wait_tail,cht_pipe,s/if view.tail != MSHRS then/if false then/,deadlock|liveness property)
 	$(call broken_variant,pipe_no_same_edge_set,cht_pipe,s/\| w = set_now &/| false \&/,memory read issued while)
-	$(call broken_variant,pipe_withhold_new_only,cht_pipe,s/if p4.op = O_NEW \| p4.op = O_REPLAY then/if p4.op = O_NEW then/,target not served)
+	$(call broken_variant,pipe_withhold_new_only,cht_pipe,s/if p.op = O_NEW \| p.op = O_REPLAY then/if p.op = O_NEW then/,target not served|partial write merges)
+	$(call broken_variant,pipe_withhold_compare_only,cht_pipe,s/holds_line\(p3$(comma) ent\[e\]\.line\) \| //; s/ *\| holds_line\(p5$(comma) ent\[e\]\.line\);/;/,partial write merges)
+	$(call broken_variant,pipe_no_last_withhold,cht_pipe,s/LAST_WITHHOLD: true/LAST_WITHHOLD: false/,deadlock|liveness property)
 
 clean:
 	rm -rf $(BUILD)

@@ -7,11 +7,13 @@ const
   RQDEPTH: 2;
   DQ: 3;
   ERRORS: 1;
-  -- a victim's line is announced in stage 5 of its evicting op, else when its data is written
-  ANNOUNCE_STAGE5: true;
-  -- no FILL issues while the compare stage holds a NEW or REPLAY op to its line
+  -- a victim's line is announced in stage 6 of its evicting op, else when its data is written
+  ANNOUNCE_STAGE6: true;
+  -- no FILL is picked while stages 3 to 5 hold a NEW or REPLAY op to its line
   FILL_WITHHOLD: true;
-  -- no op issues two cycles after a FILL
+  -- no last target is served while stages 3 to 5 hold a NEW or REPLAY op to its line
+  LAST_WITHHOLD: true;
+  -- no op issues three cycles after a FILL
   FILL_BUBBLE: true;
 
 type
@@ -87,11 +89,17 @@ type
     behind: boolean;
   end;
 
+  -- rd is the row read in stage 3 and, from stage 5 on, the row after the compare;
+  -- line, accepts and tail are the MSHR view registered at the end of stage 4
   op_r: record
     op: op_e;
     r: req_p;
     e: ent_p;
+    dirty: boolean;
     rd: row_r;
+    line: ent_p;
+    accepts: boolean;
+    tail: ent_p;
   end;
 
   act_r: record
@@ -129,13 +137,14 @@ var
   -- writeback entry announced in the current cycle, WBS between cycles
   set_now: wb_p;
 
-  -- pipeline registers: hash, read, compare, act, and the act row one cycle later
+  -- pipeline registers: hash, read, compare, decide, act, and the act row one cycle later
   p2: op_r;
   p3: op_r;
   p4: op_r;
-  p5: act_r;
-  p5cmd: cmd_r;
+  p5: op_r;
   p6: act_r;
+  p6cmd: cmd_r;
+  p7: act_r;
 
   tag_ram: line_t;
   state_ram: row_r;
@@ -226,14 +235,19 @@ begin
   return false;
 end;
 
--- the compare stage holds an op that may merge into the entry
-function claimed(e: ent_t): boolean;
+function holds_line(p: op_r; l: line_t): boolean;
 begin
-  if !FILL_WITHHOLD then return false; endif;
-  if p4.op = O_NEW | p4.op = O_REPLAY then
-    return req[p4.r].line = ent[e].line;
+  if p.op = O_NEW | p.op = O_REPLAY then
+    return req[p.r].line = l;
   endif;
   return false;
+end;
+
+-- stages 3 to 5 hold an op that may merge into the entry
+function claimed(e: ent_t): boolean;
+begin
+  return holds_line(p3, ent[e].line) | holds_line(p4, ent[e].line)
+         | holds_line(p5, ent[e].line);
 end;
 
 -- the model knows a reserved entry's victim line before the hardware does
@@ -274,7 +288,7 @@ end;
 
 function fill_ready(e: ent_t): boolean;
 begin
-  return ent[e].st = FILLQ & !hazard(e) & !claimed(e)
+  return ent[e].st = FILLQ & !hazard(e) & !(FILL_WITHHOLD & claimed(e))
          & free_wb_idx() != WBS & dq_free() >= 1;
 end;
 
@@ -297,6 +311,7 @@ var r: req_t;
 begin
   if ent[e].st = READY then
     if ent[e].served >= ent[e].ntg then return false; endif;
+    if LAST_WITHHOLD & ent[e].served + 1 = ent[e].ntg & claimed(e) then return false; endif;
     r := ent[e].tg[ent[e].served];
   elsif ent[e].st = HELD then
     r := ent[e].req;
@@ -414,8 +429,9 @@ begin
   dqn := dqn + 1;
 end;
 
--- compare stage: decision of a NEW or REPLAY op on the bypassed row
-procedure decide(r: req_t; w: ent_p; row: row_r; var act: act_r; var c: cmd_r);
+-- decide stage: a NEW or REPLAY op on the row and MSHR view registered by the compare stage
+procedure decide(r: req_t; w: ent_p; row: row_r; view: op_r; fill_e: ent_p;
+                 var act: act_r; var c: cmd_r);
 var l: line_t; d: dir_t; e: ent_p; n: ent_p; k: kind_e;
 begin
   l := req[r].line;
@@ -430,7 +446,7 @@ begin
   if w = MSHRS then
     req[r].ticket := issue[d];
     issue[d] := issue[d] + 1;
-    if wtail[l] != MSHRS then
+    if view.tail != MSHRS then
       take_entry(n, MSHRS);
       new_entry(n, WAIT, l, req[r].dom);
       ent[n].req := r;
@@ -471,10 +487,12 @@ begin
   endif;
 
   rres[d] := rres[d] - 1;
-  e := line_entry(l);
+  e := view.line;
 
   if e != MSHRS then
-    if accepts(e) then
+    if view.accepts then
+      assert !(k = PW & (ent[e].st = FILLING | e = fill_e))
+        "partial write merges into an entry whose FILL has read its dirty bit";
       order(r);
       ent[e].tg[ent[e].ntg] := r;
       ent[e].ntg := ent[e].ntg + 1;
@@ -516,8 +534,8 @@ begin
   ent[n].ar := false;
 end;
 
--- compare stage: decision of a FILL
-procedure decide_fill(e: ent_t; row: row_r; var act: act_r; var c: cmd_r);
+-- decide stage: a FILL, with the dirty bit it read from its entry when it was picked
+procedure decide_fill(e: ent_t; dirty: boolean; row: row_r; var act: act_r; var c: cmd_r);
 var w: wb_t;
 begin
   act.valid := true;
@@ -545,12 +563,12 @@ begin
     act.wr_state := true;
     act.row.valid := true;
     act.row.tag := ent[e].line;
-    act.row.dirty := ent[e].dirty;
+    act.row.dirty := dirty;
     arch := act.row;
   else
     -- domain 1 has an empty way mask
     c.kind := C_BYPASS;
-    if ent[e].dirty then
+    if dirty then
       c.victim := true;
       c.vline := ent[e].line;
     endif;
@@ -591,7 +609,7 @@ end;
 
 procedure wb_data(w: wb_t; v: val_t);
 begin
-  if !ANNOUNCE_STAGE5 then announce(w); endif;
+  if !ANNOUNCE_STAGE6 then announce(w); endif;
   assert wb[w].st = W_SET "writeback data for an entry whose line is not announced";
   wb[w].st := W_KNOWN;
   wb[w].val := v;
@@ -663,8 +681,8 @@ end;
 
 function busy(): boolean;
 begin
-  if p2.op != O_NONE | p3.op != O_NONE | p4.op != O_NONE | p5.valid | p6.valid
-     | dqn != 0 | inn != 0 then
+  if p2.op != O_NONE | p3.op != O_NONE | p4.op != O_NONE | p5.op != O_NONE
+     | p6.valid | p7.valid | dqn != 0 | inn != 0 then
     return true;
   endif;
   for e: ent_t do
@@ -684,6 +702,7 @@ var
   rd_tag: line_t;
   rd_state: row_r;
   row: row_r;
+  look: op_r;
   act: act_r;
   c: cmd_r;
   pick: op_r;
@@ -697,25 +716,27 @@ begin
   undefine act;
   undefine c;
   undefine pick;
+  undefine look;
   undefine mcmd;
   act.valid := false;
   pick.op := O_NONE;
   fill_e := MSHRS;
   mcmd_valid := false;
 
-  -- stage 5 allocates the victim's writeback entry and announces its line
-  if ANNOUNCE_STAGE5 & p5.valid & p5.cmd then
-    if p5cmd.kind = C_FILL | p5cmd.kind = C_BYPASS then
-      if p5cmd.victim then announce(p5cmd.wb); endif;
+  -- stage 6 allocates the victim's writeback entry and announces its line
+  if ANNOUNCE_STAGE6 & p6.valid & p6.cmd then
+    if p6cmd.kind = C_FILL | p6cmd.kind = C_BYPASS then
+      if p6cmd.victim then announce(p6cmd.wb); endif;
     endif;
   endif;
 
   -- issue: arbiter on the state at the start of the cycle
-  if !(FILL_BUBBLE & p3.op = O_FILL) then
+  if !(FILL_BUBBLE & p4.op = O_FILL) then
     for e: ent_t do
       if pick.op = O_NONE & fill_ready(e) then
         pick.op := O_FILL;
         pick.e := e;
+        pick.dirty := ent[e].dirty;
         fill_e := e;
       endif;
     endfor;
@@ -741,45 +762,62 @@ begin
 
   -- read stage
   if p3.op != O_NONE then
-    assert !(p5.valid & p5.wr_tag) "tag bank read in the cycle of a FILL's tag write";
+    assert !(p6.valid & p6.wr_tag) "tag bank read in the cycle of a FILL's tag write";
   endif;
   rd_tag := tag_ram;
   rd_state := state_ram;
 
-  -- compare stage with the stage-5 and stage-6 bypass
-  if p4.op != O_NONE then
-    row := p4.rd;
-    if p5.valid & p5.wr_tag then row.tag := p5.row.tag; endif;
-    if p5.valid & p5.wr_state then
-      row.valid := p5.row.valid;
-      row.dirty := p5.row.dirty;
-    elsif p6.valid & p6.wr_state then
-      row.valid := p6.row.valid;
-      row.dirty := p6.row.dirty;
-    endif;
-    assert same_row(row, arch) "compare stage misses a tag or state write of an earlier op";
-    if p4.op = O_FILL then
-      decide_fill(p4.e, row, act, c);
+  -- decide stage on the registered row and view
+  if p5.op != O_NONE then
+    assert same_row(p5.rd, arch) "decide stage misses a tag or state write of an earlier op";
+    if p5.op = O_FILL then
+      decide_fill(p5.e, p5.dirty, p5.rd, act, c);
     else
-      decide(p4.r, p4.e, row, act, c);
+      decide(p5.r, p5.e, p5.rd, p5, fill_e, act, c);
     endif;
     if !act.cmd then dqres := dqres - 1; endif;
+  endif;
+
+  -- compare stage with the stage-6 and stage-7 bypass and the decision of this cycle
+  if p4.op != O_NONE then
+    row := p4.rd;
+    if p6.valid & p6.wr_tag then row.tag := p6.row.tag; endif;
+    if p6.valid & p6.wr_state then
+      row.valid := p6.row.valid;
+      row.dirty := p6.row.dirty;
+    elsif p7.valid & p7.wr_state then
+      row.valid := p7.row.valid;
+      row.dirty := p7.row.dirty;
+    endif;
+    if act.valid & act.wr_tag then row.tag := act.row.tag; endif;
+    if act.valid & act.wr_state then
+      row.valid := act.row.valid;
+      row.dirty := act.row.dirty;
+    endif;
+    assert same_row(row, arch) "compare stage misses a tag or state write of an earlier op";
+    look := p4;
+    look.rd := row;
+    if p4.op != O_FILL then
+      look.line := line_entry(req[p4.r].line);
+      look.accepts := look.line != MSHRS & accepts(look.line);
+      look.tail := wtail[req[p4.r].line];
+    endif;
   endif;
 
   -- data path executes before this cycle's commands join the queue
   data_path();
 
   -- act stage: tag and state writes, pipeline command first
-  if p5.valid then
-    if p5.wr_tag then tag_ram := p5.row.tag; endif;
-    if p5.wr_state then
-      state_ram.valid := p5.row.valid;
-      state_ram.dirty := p5.row.dirty;
+  if p6.valid then
+    if p6.wr_tag then tag_ram := p6.row.tag; endif;
+    if p6.wr_state then
+      state_ram.valid := p6.row.valid;
+      state_ram.dirty := p6.row.dirty;
     endif;
-    if p5.cmd then
+    if p6.cmd then
       dqres := dqres - 1;
-      p5cmd.phase := 0;
-      enqueue(p5cmd);
+      p6cmd.phase := 0;
+      enqueue(p6cmd);
     endif;
   endif;
 
@@ -866,22 +904,28 @@ begin
   endif;
 
   -- advance
-  p6 := p5;
-  if p6.valid then
-    p6.wr_tag := false;
-    p6.cmd := false;
-    if !p6.wr_state then
-      undefine p6;
-      p6.valid := false;
+  p7 := p6;
+  if p7.valid then
+    p7.wr_tag := false;
+    p7.cmd := false;
+    if !p7.wr_state then
+      undefine p7;
+      p7.valid := false;
     endif;
   endif;
   if act.valid then
-    p5 := act;
-    if act.cmd then p5cmd := c; else undefine p5cmd; endif;
+    p6 := act;
+    if act.cmd then p6cmd := c; else undefine p6cmd; endif;
+  else
+    undefine p6;
+    p6.valid := false;
+    undefine p6cmd;
+  endif;
+  if p4.op != O_NONE then
+    p5 := look;
   else
     undefine p5;
-    p5.valid := false;
-    undefine p5cmd;
+    p5.op := O_NONE;
   endif;
   p4 := p3;
   if p4.op != O_NONE then
@@ -1031,9 +1075,10 @@ begin
   undefine p2; p2.op := O_NONE;
   undefine p3; p3.op := O_NONE;
   undefine p4; p4.op := O_NONE;
-  undefine p5; p5.valid := false;
-  undefine p5cmd;
+  undefine p5; p5.op := O_NONE;
   undefine p6; p6.valid := false;
+  undefine p6cmd;
+  undefine p7; p7.valid := false;
   -- the init sweep clears the state row, the tag row holds any value
   tag_ram := 0;
   state_ram.valid := false;
