@@ -12,7 +12,7 @@ RTL_F := rtl/cht_llc.f
 JOBS ?= 4
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-format test elab model synth pnr mutants clean
+.PHONY: all lint lint-format test elab model synth gls pnr mutants clean
 all: lint elab test
 
 lint: lint-format $(addprefix lint-,$(CONFIGS))
@@ -38,6 +38,9 @@ model:
 
 synth:
 	syn/run_synth.sh
+
+gls:
+	dv/gls/run.sh
 
 pnr:
 	syn/run_pnr.sh

@@ -1,0 +1,12 @@
+module DFFHQx4_ASAP7_75t_R (
+    output reg Q,
+    input      D,
+    input      CLK
+);
+
+  // used in place of the library model in the smoke run, which starts every flop at a random value
+  initial Q = $urandom % 2;
+
+  always @(posedge CLK) Q <= D;
+
+endmodule
