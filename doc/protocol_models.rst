@@ -167,14 +167,16 @@ merges at stage 5. The checker reports it at the merge, a step before the FILL's
 target, so the variant passes on either message.
 
 ``make -C model broken`` breaks one rule in a copy of a model and passes only if the checker reports the expected fault
-for each of the following.
+for each of the following. With four verifier threads the first error found can differ between runs, so a row that
+names two faults accepts either.
 
 ===================================================== ========== ===========================================
 Rule broken                                           Model      Fault reported
 ===================================================== ========== ===========================================
 a NEW request ignores the line's WAIT tail            both       deadlock or liveness
 a FILLING entry accepts targets                       message    data or message
-a PROBE_OLD hit moves the line in clean               message    last write lost at rest
+a PROBE_OLD hit moves the line in clean               message    last write lost at rest, or a partial write
+                                                                 merges into a stale line
 the MSHR file ignores known writebacks                message    memory read during a writeback
 the cross-domain guard of the upstream port is off    message    order
 PROBE_OLD never hits                                  message    ownership or data
@@ -187,7 +189,8 @@ the FILL withholding looks at NEW ops only            pipeline   partial write m
                                                                  its dirty bit, or FILL with an unserved
                                                                  target
 the FILL withholding looks at stage 4 only            pipeline   partial write merges after the FILL read
-                                                                 its dirty bit
+                                                                 its dirty bit, or FILL with an unserved
+                                                                 target
 last-target service is not withheld                   pipeline   deadlock or liveness
 ===================================================== ========== ===========================================
 

@@ -68,7 +68,7 @@ broken:
 	@mkdir -p $(BUILD)
 	$(call broken_variant,msg_no_wait_tail,cht_msg,s/if wtail\[l\] != MSHRS then/if false then/,deadlock|liveness property)
 	$(call broken_variant,msg_merge_filling,cht_msg,s/ent\[e\]\.st = MISS \| ent\[e\]\.st = READY \| ent\[e\]\.st = FILLQ/ent[e].st = FILLING | &/,Assertion failed|invariant .* failed)
-	$(call broken_variant,msg_probe_clean,cht_msg,s/ent\[e\].dirty := way.dirty;/ent[e].dirty := false;/,the last write survives)
+	$(call broken_variant,msg_probe_clean,cht_msg,s/ent\[e\].dirty := way.dirty;/ent[e].dirty := false;/,the last write survives|partial write merges into a stale line)
 	$(call broken_variant,msg_no_hazard,cht_msg,s/if wb\[w\].line = ent\[e\].line then return true/if false then return true/,memory read issued while)
 	$(call broken_variant,msg_no_domain_guard,cht_msg,s/^ *& !queued_elsewhere.*$$//,leave in request order)
 	$(call broken_variant,msg_probe_blind,cht_msg,s/if holds_old\(ent\[e\].line\) then/if false then/,at most one owner|a memory miss has no cached copy|last write)
@@ -79,7 +79,7 @@ broken:
 	$(call broken_variant,pipe_no_wait_tail,cht_pipe,s/if view.tail != MSHRS then/if false then/,deadlock|liveness property)
 	$(call broken_variant,pipe_no_same_edge_set,cht_pipe,s/\| w = set_now &/| false \&/,memory read issued while)
 	$(call broken_variant,pipe_withhold_new_only,cht_pipe,s/if p.op = O_NEW \| p.op = O_REPLAY then/if p.op = O_NEW then/,target not served|partial write merges)
-	$(call broken_variant,pipe_withhold_compare_only,cht_pipe,s/holds_line\(p3$(comma) ent\[e\]\.line\) \| //; s/ *\| holds_line\(p5$(comma) ent\[e\]\.line\);/;/,partial write merges)
+	$(call broken_variant,pipe_withhold_compare_only,cht_pipe,s/holds_line\(p3$(comma) ent\[e\]\.line\) \| //; s/ *\| holds_line\(p5$(comma) ent\[e\]\.line\);/;/,partial write merges|target not served)
 	$(call broken_variant,pipe_no_last_withhold,cht_pipe,s/LAST_WITHHOLD: true/LAST_WITHHOLD: false/,deadlock|liveness property)
 
 clean:
