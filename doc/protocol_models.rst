@@ -149,7 +149,7 @@ Model          States       Rules fired    Time (s)
 Both report no error. The message model took 126 s on the same host under a load average of about 15.
 
 ``make -C model as-written`` flips one constant in a copy of a model and runs the verifier with one thread. Each copy
-stops at its first error, within fifteen seconds after compilation.
+stops at its first error, within twenty seconds after compilation.
 
 =========================== ========== ========================= ============== ===========================================
 Constant set to false       Model      Rule removed              States         Fault reported

@@ -7,11 +7,11 @@ MODELS := cht_msg cht_pipe
 comma := ,
 
 # each entry: variant name, model, constant to flip, message the checker must report (alternatives
-# separated by |)
+# separated by +)
 AS_WRITTEN := \
   msg_late_announce:cht_msg:ANNOUNCE_AT_DECISION:memory.read.issued.while.a.writeback \
   pipe_late_announce:cht_pipe:ANNOUNCE_STAGE6:memory.read.issued.while.a.writeback \
-  pipe_no_withhold:cht_pipe:FILL_WITHHOLD:FILL.decides.with.a.target.not.served|partial.write.merges.into.an.entry
+  pipe_no_withhold:cht_pipe:FILL_WITHHOLD:FILL.decides.with.a.target.not.served+partial.write.merges.into.an.entry
 
 .PHONY: all as-written broken clean $(MODELS)
 
@@ -40,7 +40,7 @@ as-written:
 	@mkdir -p $(BUILD)
 	@for v in $(AS_WRITTEN); do \
 	  name=$${v%%:*}; rest=$${v#*:}; model=$${rest%%:*}; rest=$${rest#*:}; \
-	  const=$${rest%%:*}; msg=$$(echo $${rest#*:} | tr . ' '); \
+	  const=$${rest%%:*}; msg=$$(echo $${rest#*:} | tr .+ ' |'); \
 	  sed -E "s/^(  $$const: )(true|false);/\1FLIP_\2;/; s/FLIP_true/false/; s/FLIP_false/true/" \
 	    $$model.m > $(BUILD)/aw_$$name.m; \
 	  $(RUMUR) --quiet --threads 1 --deadlock-detection stuck --output $(BUILD)/aw_$$name.c $(BUILD)/aw_$$name.m || exit 1; \
