@@ -1,13 +1,10 @@
-set platform $::env(FLOW_HOME)/platforms/asap7
-foreach lib [glob $platform/lib/NLDM/*_RVT_SS_nldm*.lib*] {
-  read_liberty $lib
-}
-foreach macro {fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64} {
-  read_liberty $platform/lib/NLDM/$macro.lib
-}
+source [file dirname [info script]]/slow_corner.tcl
 read_verilog $::env(CHT_NETLIST)
 link_design cht_llc
 read_sdc [file dirname [info script]]/constraint.sdc
+
+# the reset net is not buffered before placement, so only data paths are timed here
+set_false_path -from [get_ports i_rst_n]
 
 report_checks -path_delay max -group_path_count 5 -format full_clock_expanded
 report_checks -path_delay min -group_path_count 2

@@ -1,0 +1,134 @@
+import argparse
+import re
+import sys
+
+TOP = "cht_llc"
+UNITS = ["cht_up_port", "cht_tag_pipe", "cht_mshr", "cht_data_path", "cht_salt_mgr", "cht_apb_regs"]
+MACRO = re.compile(r"fake(ram|regfile)")
+
+
+class ReportError(Exception):
+    pass
+
+
+# leaf cells and submodules of every module in the yosys report
+def read_stat(path):
+    modules = {}
+    module = None
+    group = None
+    with open(path) as report:
+        for number, line in enumerate(report, 1):
+            text = line.rstrip("\n")
+            header = re.fullmatch(r"=== (.+) ===", text)
+            if header:
+                if header.group(1) == "design hierarchy":
+                    break
+                module = modules.setdefault(header.group(1), {"cells": {}, "submodules": {}})
+                group = None
+                continue
+            if module is None or not text.strip():
+                continue
+            if re.fullmatch(r"\s+(\+-+|\|).*", text) or re.match(r"\s+(Chip area|of which)", text):
+                continue
+            row = re.fullmatch(r"\s+(\d+|-)\s+(\S+)( +)(\S.*)", text)
+            if not row:
+                raise ReportError(f"{path}:{number}: cannot parse '{text.strip()}'")
+            if len(row.group(3)) == 1:
+                group = row.group(4) if row.group(4) in ("cells", "submodules") else None
+            elif group is not None and row.group(1) != "-":
+                module[group][row.group(4)] = int(row.group(1))
+            else:
+                raise ReportError(f"{path}:{number}: entry outside a cell list '{text.strip()}'")
+    if not modules:
+        raise ReportError(f"{path}: no module sections")
+    return modules
+
+
+# standard cells and macros of a module and everything below it
+def count(modules, name, seen=()):
+    if name not in modules or name in seen:
+        raise ReportError(f"module {name} missing from the cell report")
+    cells = 0
+    macros = 0
+    for kind, number in modules[name]["cells"].items():
+        if kind.startswith("$"):
+            raise ReportError(f"unmapped cell {kind} in {name}")
+        if MACRO.match(kind):
+            macros += number
+        else:
+            cells += number
+    for child, number in modules[name]["submodules"].items():
+        child_cells, child_macros = count(modules, child, seen + (name,))
+        cells += number * child_cells
+        macros += number * child_macros
+    return cells, macros
+
+
+def read_keys(path, keys):
+    values = {}
+    try:
+        with open(path) as report:
+            for number, line in enumerate(report, 1):
+                row = re.fullmatch(r"(\w+) (-?[0-9.]+)( ps)?", line.strip())
+                if not row:
+                    raise ReportError(f"{path}:{number}: cannot parse '{line.strip()}'")
+                values[row.group(1)] = float(row.group(2))
+    except OSError as error:
+        raise ReportError(str(error))
+    missing = [key for key in keys if key not in values]
+    if missing:
+        raise ReportError(f"{path}: missing {', '.join(missing)}")
+    return values
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--stat", required=True)
+    parser.add_argument("--buffer", required=True)
+    parser.add_argument("--timing", nargs=2, required=True)
+    parser.add_argument("--limit", type=int)
+    args = parser.parse_args()
+
+    try:
+        modules = read_stat(args.stat)
+        total, macros = count(modules, TOP)
+        buffer = read_keys(args.buffer, ["cells_before", "cells", "macros"])
+        timing = [read_keys(path, ["worst_slack", "worst_hold_slack", "tns"]) for path in args.timing]
+
+        # both tools must count the same synthesized netlist
+        if buffer["cells_before"] != total or buffer["macros"] != macros:
+            raise ReportError(f"yosys counts {total} cells and {macros} macros, openroad "
+                              f"{buffer['cells_before']:.0f} and {buffer['macros']:.0f}")
+
+        units = {}
+        for child, number in modules[TOP]["submodules"].items():
+            unit = child.split("$")[0]
+            if unit not in UNITS or number != 1 or unit in units:
+                raise ReportError(f"unexpected child {child} of {TOP}")
+            units[unit] = count(modules, child)
+        missing = [unit for unit in UNITS if unit not in units]
+        if missing:
+            raise ReportError(f"units missing from the cell report: {', '.join(missing)}")
+    except ReportError as error:
+        print(f"{args.build}: {error}")
+        return 1
+
+    status = 0
+    for step, cells, report in (("synthesis", total, timing[0]), ("buffered", buffer["cells"], timing[1])):
+        print(f"{args.build:8} {step:10} {cells:>9,.0f} cells {macros:>4} macros  setup "
+              f"{report['worst_slack']:>9.1f} ps  hold {report['worst_hold_slack']:>7.1f} ps  "
+              f"tns {report['tns']:>12.1f} ps")
+    glue = total - sum(cells for cells, _ in units.values())
+    for unit in UNITS + ["top level"]:
+        cells = glue if unit == "top level" else units[unit][0]
+        verdict = ""
+        if args.limit and unit != "top level" and cells > args.limit:
+            verdict = f"  over the {args.limit:,} limit"
+            status = 1
+        print(f"{args.build:8} synthesis  {cells:>9,} cells in {unit}{verdict}")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
