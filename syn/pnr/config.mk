@@ -1,0 +1,29 @@
+export PLATFORM = asap7
+export DESIGN_NAME = $(CHT_UNIT)
+export DESIGN_NICKNAME = $(CHT_UNIT)
+
+export VERILOG_FILES = $(addprefix $(CHT_ROOT)/,$(shell cat $(CHT_ROOT)/rtl/cht_llc_syn.f))
+export VERILOG_INCLUDE_DIRS = $(CHT_ROOT)/rtl
+export VERILOG_DEFINES = -D CHT_ASAP7_MACROS -D CHT_CAPACITY_KIB=256
+export SDC_FILE = $(CHT_ROOT)/syn/pnr/unit.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+CHT_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(CHT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(CHT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# per-corner slack and unrouted nets for the checker
+export POST_FINAL_REPORT_TCL = $(CHT_ROOT)/syn/pnr/signoff.tcl
