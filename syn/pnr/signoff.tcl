@@ -28,6 +28,6 @@ foreach corner $::env(CORNERS) {
   set out [open $paths a]
   puts $out "corner $corner"
   close $out
-  report_checks -scenes $corner -path_delay max -group_path_count 10 -format end >> $paths
-  report_checks -scenes $corner -path_delay min -group_path_count 10 -format end >> $paths
+  report_checks -scenes $corner -path_delay max -group_path_count 20 -format summary >> $paths
+  report_checks -scenes $corner -path_delay min -group_path_count 20 -format summary >> $paths
 }
