@@ -23,6 +23,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Clock tree synthesis places dummy loads without regard to macros, and one that
+# lands on a macro at the die edge cannot be legalized, so none are inserted.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
 export GDS_ALLOW_EMPTY = fake.*
 
 # per-corner slack and unrouted nets for the checker
