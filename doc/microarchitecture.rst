@@ -363,3 +363,35 @@ The testbench reads the arrays only through the behavioral RAM models, whose arr
 with way 0 lowest, each ``{tag, epoch, owner}`` from the most significant bit down. A state row is ``state_row_t``,
 ``{valid, dirty, plru}`` from the most significant bit down, with way 0 the lowest bit of each field. The data array is ``u_dp.u_data_ram``, row ``(bank * SETS + set) * WAYS +
 way``, and the fill buffer halves are ``u_dp.u_fill_buf.g_half[h].u_ram``.
+
+Layout
+------
+
+The 256 KiB build (``CHT_CAPACITY_KIB=256``) has more than 40,000 standard cells, so ``make pnr`` lays out each of its
+units separately with the OpenROAD flow on ASAP7. Every unit is synthesized flat from the same file list with the unit
+as the top module, the RAM wrappers mapped to the fakeram and fakeregfile macros, and every unit uses the same flow
+settings (``syn/pnr/config.mk``) and constraints (``syn/pnr/unit.sdc``). The clock is 480 MHz (2,083 ps), and timing is
+signed off after extraction at the slow (WC) and the fast (BC) corner.
+
+A unit's ports either are ports of the slice or face another unit. The ports of the slice carry the same delays as in
+synthesis. The other ports carry a budget, because the unit on the far side is not in the layout. A path between two
+units is given half the period on each side, the wire between them included. For hold, every unit must keep its outputs
+stable for 50 ps after the clock edge and may rely on its inputs for as long.
+
+============================== ================= ================= ================= ==================
+Ports                          Input, maximum    Input, minimum    Output, maximum   Output, minimum
+============================== ================= ================= ================= ==================
+slice (AXI4, APB3, TRNG, IRQ)  625 ps            104 ps            625 ps            104 ps
+between units                  1,041 ps          50 ps             1,041 ps          -50 ps
+============================== ================= ================= ================= ==================
+
+A unit passes when every net is routed, the detailed router leaves no DRC violation, and neither corner has negative
+setup or hold slack. ``syn/pnr/check_layout.py`` reads these figures from the flow's reports and fails on a violation,
+on a missing report or section, and on a line it cannot parse. ``syn/run_pnr.sh`` runs at most two units at once
+(``CHT_PNR_PARALLEL``, ``NUM_CORES`` each) and takes the units to lay out as arguments or from ``CHT_PNR_UNITS``, and
+otherwise lays out all six.
+
+Each run lays out a copy of ``rtl/`` and ``syn/`` under ``build/pnr/UNIT`` and records the commit it started from.
+``cht_mshr`` (about 98,000 cells) and ``cht_up_port`` (about 47,000 cells) have not been laid out. At their present size
+they exceed the memory and run time set aside for one layout, so their layouts wait for the area reductions of both
+units.
