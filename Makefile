@@ -12,7 +12,7 @@ RTL_F := rtl/cht_llc.f
 JOBS ?= 4
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-format test elab model synth pnr mutants clean
+.PHONY: all lint lint-format test coverage elab model synth pnr mutants clean
 all: lint elab test
 
 lint: lint-format $(addprefix lint-,$(CONFIGS))
@@ -32,6 +32,9 @@ elab-%:
 
 test:
 	dv/run_all.sh
+
+coverage:
+	dv/coverage/report.sh
 
 model:
 	$(MAKE) -C model

@@ -4,12 +4,24 @@ set -u
 cd "$(dirname "$0")/.." || exit 1
 jobs=${JOBS:-$(nproc)}
 configs="default r1 r2 r8 small"
-mkdir -p build/logs
 summary=build/test_summary.txt
+previous=build/test_times.txt
+mkdir -p build/logs
 
-# the design is verilated once per build, in parallel
-printf '%s\n' $configs | xargs -P "$jobs" -I{} dv/step.sh "build:{}" make -s -f dv/tb.mk CONFIG={} build > "$summary"
+# the harness is built with coverage so that make coverage reads these runs
+export COVERAGE=${COVERAGE:-1}
+coverage=$PWD/build/coverage/data
+rm -rf "$coverage"
+mkdir -p "$coverage"
+touch "$coverage/started"
 
+# every build under one job limit, the design verilated once per build
+make -s -k -j "$jobs" -f dv/tb.mk builds > "$summary"
+for config in $configs; do
+  grep -q " build:$config " "$summary" || echo "FAIL build:$config (not run)" >> "$summary"
+done
+
+# steps, the longest of the previous run first so that the last ones finish together
 {
   echo "hash python3 dv/hash/check_hash.py --build build/hash"
   echo "unit:up dv/unit/up/run.sh"
@@ -20,10 +32,18 @@ printf '%s\n' $configs | xargs -P "$jobs" -I{} dv/step.sh "build:{}" make -s -f 
   for config in $configs; do
     [ -x "build/tb_$config/Vtb" ] || continue
     for t in $(dv/test_list.sh "$config"); do
-      echo "$config:$t dv/run_tests.sh $config $t"
+      mkdir -p "$coverage/$config/$t"
+      echo "$config:$t env CHT_COVERAGE_DIR=$coverage/$config/$t dv/run_tests.sh $config $t"
     done
   done
-} | xargs -P "$jobs" -L 1 dv/step.sh >> "$summary"
+} | awk -v times="$previous" '
+  BEGIN { while ((getline line < times) > 0) { split(line, f, " "); seconds[f[1]] = f[2] } }
+  { print (($1 in seconds) ? seconds[$1] : 100000) "\t" $0 }' |
+  sort -t$'\t' -k1,1nr | cut -f2- |
+  xargs -P "$jobs" -L 1 dv/step.sh >> "$summary"
+
+# step times for the next run
+sed -n 's/^[A-Z]* \([^ ]*\) .*[( ]\([0-9][0-9]*\) s)$/\1 \2/p' "$summary" > "$previous"
 
 sort "$summary"
 echo

@@ -15,8 +15,8 @@ if "$@" > "$log" 2>&1; then
   fi
   echo "PASS $name ($((SECONDS - start)) s)"
 elif [ $listed = 1 ]; then
-  echo "KNOWN $name ($log)"
+  echo "KNOWN $name ($log, $((SECONDS - start)) s)"
 else
-  echo "FAIL $name ($log)"
+  echo "FAIL $name ($log, $((SECONDS - start)) s)"
   exit 1
 fi

@@ -6,7 +6,7 @@ self=$root/dv/mutants/run_mutants.sh
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 results=$root/dv/mutants/results.tsv
 work=$root/build/mutants
-parallel=${MUTANT_PARALLEL:-4}
+parallel=${MUTANT_PARALLEL:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-900}
 
 # keep caller settings out of the benches
@@ -200,8 +200,13 @@ if [ $broken -ne 0 ]; then
   exit 2
 fi
 
-# mutants
-for row in "${selected[@]}"; do
+# mutants, the slowest of the previous run first so that the last ones finish together
+mapfile -t order < <(for row in "${selected[@]}"; do
+  id=${row%%$'\t'*}
+  seconds=$(awk -F'\t' -v id="$id" '$1 == id {print $3}' "$results" 2>/dev/null)
+  printf '%s\t%s\n' "${seconds:-100000}" "$row"
+done | sort -t$'\t' -k1,1nr -s | cut -f2-)
+for row in "${order[@]}"; do
   IFS=$'\x1f' read -r id _ _ file line old new test <<<"${row//$'\t'/$'\x1f'}"
   rm -f "$work/$id/status"
   throttle

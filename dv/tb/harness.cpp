@@ -8,6 +8,9 @@
 #include "Vcht_llc.h"
 #include "verilated.h"
 #include "verilated_syms.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef CHT_R
 #define CHT_R 4
@@ -670,6 +673,13 @@ Harness::Harness(const HarnessOptions& o)
 
 Harness::~Harness() {
   top_->final();
+#if VM_COVERAGE
+  // one file per harness in the folder that make test names, merged by make coverage
+  static int harness_count = 0;
+  if (const char* dir = std::getenv("CHT_COVERAGE_DIR")) {
+    ctx_->coveragep()->write(std::string(dir) + "/harness_" + std::to_string(harness_count++) + ".dat");
+  }
+#endif
   delete top_;
   delete ctx_;
 }
