@@ -32,14 +32,27 @@ mapfile -t inputs < <(find "$data" -name '*.dat' | sort)
 verilator_coverage --write "$out/merged.dat" "${inputs[@]}" > "$out/merge.log" 2>&1 ||
   fail "verilator_coverage could not merge, see $out/merge.log"
 
-# RTL points by unit, less the exclusions (an RTL file and line, or a cover point label)
+# RTL points by unit, less the exclusions: an RTL file and line, or every line of the
+# `ifndef SYNTHESIS blocks when the file lists that rule
 rm -rf "$out/units" "$out/annotate"
 mkdir -p "$out/units" "$out/annotate"
-tr '\001\002' '|=' < "$out/merged.dat" | awk -v list="$exclusions" -v dir="$out/units" '
+if grep -q '^`ifndef SYNTHESIS' "$exclusions"; then
+  awk '
+    FNR == 1 { depth = 0 }
+    depth == 0 && /^[ \t]*`ifndef SYNTHESIS/ { depth = 1; print FILENAME, FNR; next }
+    depth > 0 && /^[ \t]*`if/ { depth++ }
+    depth > 0 && /^[ \t]*`endif/ { depth-- }
+    depth > 0 { print FILENAME, FNR }' rtl/*.sv > "$out/checker_lines.txt"
+else
+  : > "$out/checker_lines.txt"
+fi
+tr '\001\002' '|=' < "$out/merged.dat" | awk -v list="$exclusions" -v checker="$out/checker_lines.txt" \
+  -v dir="$out/units" '
   BEGIN {
     while ((getline row < list) > 0) {
       if (row ~ /^rtl\//) { split(row, field, /[ \t]+/); skip[field[1] ":" field[2]] = 1 }
     }
+    while ((getline row < checker) > 0) { split(row, field, " "); skip[field[1] ":" field[2]] = 1 }
   }
   /^C / {
     match($0, /\|f=[^|]*/); file = substr($0, RSTART + 3, RLENGTH - 3)
