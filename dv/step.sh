@@ -10,7 +10,7 @@ grep -qx "$name" dv/known_issues.txt 2>/dev/null && listed=1
 start=$SECONDS
 if "$@" > "$log" 2>&1; then
   if [ $listed = 1 ]; then
-    echo "FAIL $name passes but is listed in dv/known_issues.txt"
+    echo "FAIL $name passes but is listed in dv/known_issues.txt ($((SECONDS - start)) s)"
     exit 1
   fi
   echo "PASS $name ($((SECONDS - start)) s)"
