@@ -1,3 +1,4 @@
+`default_nettype none
 bind cht_llc cht_cov_llc u_cover (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -36,10 +37,10 @@ bind cht_llc cht_cov_llc u_cover (
     .i_fill_issue      (fill_issue),
     .i_walk_valid      (walk_valid),
     .i_walk_issue      (walk_issue),
-    .i_t4_valid        (t4_valid),
-    .i_t4_op           (t4_op),
+    .i_decide_valid    (decide_valid),
+    .i_decide_op       (decide_op),
     .i_mshr_view       (mshr_view),
-    .i_dec4            (dec4),
+    .i_dec_nxt         (dec_nxt),
     .i_dec             (dec),
     .i_rekey_start     (rekey_start),
     .i_epoch           (epoch),
@@ -54,7 +55,7 @@ bind cht_llc cht_cov_llc u_cover (
     .i_wr_full         (u_up.wr_full),
     .i_wdb_slot_avail  (u_up.slot_avail),
     .i_w_order_full    (u_up.w_order_full),
-    .i_r_queue_full    (u_up.u_rsp.r_full),
+    .i_r_queue_full    (u_up.u_rsp.r_count_r == RQ_LINES),
     .i_b_queue_full    (u_up.u_rsp.b_full),
     .i_mshr_free       (u_mshr.free),
     .i_ar_order_ok     (u_up.ar_order_ok),
@@ -85,3 +86,4 @@ bind cht_salt_mgr cht_cov_salt u_cover (
     .i_walk      (state_r == SALT_WALK),
     .i_drain     (state_r == SALT_DRAIN)
 );
+`default_nettype wire

@@ -47,10 +47,10 @@ module cht_cov_llc
     input logic       i_fill_issue,
     input logic       i_walk_valid,
     input logic       i_walk_issue,
-    input logic       i_t4_valid,
-    input op_t        i_t4_op,
+    input logic       i_decide_valid,
+    input op_t        i_decide_op,
     input mshr_view_t i_mshr_view,
-    input dec_t       i_dec4,
+    input dec_t       i_dec_nxt,
     input dec_t       i_dec,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -124,9 +124,9 @@ module cht_cov_llc
   logic                             aw_take;
   logic                             r_last;
   logic                             dec_walk;
-  logic                             t4_request;
-  logic                             t4_read;
-  logic                             t4_write;
+  logic                             decide_request;
+  logic                             decide_read;
+  logic                             decide_write;
   logic                             read_in_writeback;
   logic                             write_in_walk_writeback;
   logic                             second_writeback;
@@ -161,10 +161,10 @@ module cht_cov_llc
   assign aw_take = i_s_awvalid && i_s_awready;
   assign r_last = i_m_rvalid && i_m_rready && i_m_rlast;
   assign dec_walk = i_dec.valid && i_dec.kind == DEC_WALK;
-  assign t4_request = i_t4_valid && (i_t4_op.op == OP_NEW || i_t4_op.op == OP_REPLAY)
-                      && !i_t4_op.req.is_error;
-  assign t4_read = t4_request && !i_t4_op.req.is_write;
-  assign t4_write = t4_request && i_t4_op.req.is_write;
+  assign decide_request = i_decide_valid && (i_decide_op.op == OP_NEW || i_decide_op.op == OP_REPLAY)
+                      && !i_decide_op.req.is_error;
+  assign decide_read = decide_request && !i_decide_op.req.is_write;
+  assign decide_write = decide_request && i_decide_op.req.is_write;
   assign freed = i_mshr_free & ~free_r;
 
   // entry and event tracking
@@ -265,9 +265,9 @@ module cht_cov_llc
     write_in_walk_writeback = 1'b0;
     second_writeback        = 1'b0;
     for (int k = 0; k < WB_ENTRIES; k++) begin
-      if (i_wb_line_valid[k] && i_wb_line[k] == i_t4_op.req.line) begin
-        read_in_writeback       = read_in_writeback || t4_read;
-        write_in_walk_writeback = write_in_walk_writeback || (t4_write && walk_wb_r[k]);
+      if (i_wb_line_valid[k] && i_wb_line[k] == i_decide_op.req.line) begin
+        read_in_writeback       = read_in_writeback || decide_read;
+        write_in_walk_writeback = write_in_walk_writeback || (decide_write && walk_wb_r[k]);
       end
       if (i_wb_line_valid[k] && i_wb_line[k] == i_wb_set_line) begin
         second_writeback = second_writeback || i_wb_set_valid;
@@ -288,7 +288,7 @@ module cht_cov_llc
       end
     end
     other_domain_line = i_mshr_view.line_hit && miss_r[i_mshr_view.line_entry]
-                        && miss_domain_r[i_mshr_view.line_entry] != i_t4_op.req.domain;
+                        && miss_domain_r[i_mshr_view.line_entry] != i_decide_op.req.domain;
   end
 
   always_comb begin
@@ -328,8 +328,8 @@ module cht_cov_llc
   c_write_to_line_walk_evicts :
   cover property (@(posedge i_clk) i_rst_n && write_in_walk_writeback);
   c_two_domains_miss_same_line :
-  cover property (@(posedge i_clk) i_rst_n && t4_request && other_domain_line
-    && (i_dec4.kind == DEC_MISS_MERGE || i_dec4.kind == DEC_WAIT));
+  cover property (@(posedge i_clk) i_rst_n && decide_request && other_domain_line
+    && (i_dec_nxt.kind == DEC_MISS_MERGE || i_dec_nxt.kind == DEC_WAIT));
   c_reset_every_mshr_busy :
   cover property (@(posedge i_clk) reset_edge && i_mshr_free == '0);
 
@@ -346,7 +346,7 @@ module cht_cov_llc
   cover property (@(posedge i_clk) i_rst_n && ((i_s_arvalid && !i_ar_order_ok)
     || (i_s_awvalid && !i_aw_order_ok)));
   c_dr5_miss_behind_same_bucket :
-  cover property (@(posedge i_clk) i_rst_n && t4_request && i_dec4.kind == DEC_MISS_ALLOC
+  cover property (@(posedge i_clk) i_rst_n && decide_request && i_dec_nxt.kind == DEC_MISS_ALLOC
     && !i_mshr_view.due);
   c_dr6_held_hit :
   cover property (@(posedge i_clk) i_rst_n && i_dec.valid && i_dec.kind == DEC_HIT_HOLD);
@@ -372,18 +372,18 @@ module cht_cov_llc
   cover property (@(posedge i_clk) i_rst_n && i_dec.valid && i_dec.kind == DEC_FILL
     && targets_r[i_dec.entry] >= 3'd2 && 32'(i_r_free) < 32'(targets_r[i_dec.entry]));
   c_sr3_dirty_old_line_bypass :
-  cover property (@(posedge i_clk) i_rst_n && i_t4_valid && i_t4_op.op == OP_FILL
-    && i_t4_op.fill_dirty && i_dec4.kind == DEC_FILL_BYPASS);
+  cover property (@(posedge i_clk) i_rst_n && i_decide_valid && i_decide_op.op == OP_FILL
+    && i_decide_op.fill_dirty && i_dec_nxt.kind == DEC_FILL_BYPASS);
   c_sr4_walk_pass_repeats :
   cover property (@(posedge i_clk) i_rst_n && dec_walk && !i_dec.walk_clean);
   c_sr5_walk_waits_writeback :
   cover property (@(posedge i_clk) i_rst_n && i_walk_valid && !i_walk_issue && i_wb_free == '0);
   c_pm1_miss_at_writeback_announce :
-  cover property (@(posedge i_clk) i_rst_n && t4_request && i_dec4.kind == DEC_MISS_ALLOC
-    && i_wb_set_valid && i_wb_set_line == i_t4_op.req.line);
+  cover property (@(posedge i_clk) i_rst_n && decide_request && i_dec_nxt.kind == DEC_MISS_ALLOC
+    && i_wb_set_valid && i_wb_set_line == i_decide_op.req.line);
   c_pm2_op_to_line_of_fill_request :
-  cover property (@(posedge i_clk) i_rst_n && i_fill_valid && t4_request
-    && i_t4_op.req.line == i_fill_op.req.line);
+  cover property (@(posedge i_clk) i_rst_n && i_fill_valid && decide_request
+    && i_decide_op.req.line == i_fill_op.req.line);
 
   // queues and buffers full
   c_full_read_ingress :
