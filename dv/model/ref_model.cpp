@@ -382,6 +382,7 @@ void RefModel::on_dn_write(uint8_t id, uint64_t line, const Line& data, bool ful
              (unsigned long long)line);
     h_.fail(buf);
   }
+  bool stale = false;
   if (!ls.unknown) {
     auto cands = possible(ls, h_.cycle(), h_.cycle() + 1);
     bool ok = cands.empty();
@@ -393,9 +394,9 @@ void RefModel::on_dn_write(uint8_t id, uint64_t line, const Line& data, bool ful
     // line had since its previous writeback, without writes answered shortly before it.
     if (!ok) {
       for (auto& v : possible(ls, 0, h_.cycle() + 1))
-        if (v == data) ok = true;
+        if (v == data) ok = stale = true;
       for (auto& v : ls.held)
-        if (v == data) ok = true;
+        if (v == data) ok = stale = true;
     }
     writebacks_checked_++;
     if (!ok) {
@@ -407,7 +408,8 @@ void RefModel::on_dn_write(uint8_t id, uint64_t line, const Line& data, bool ful
       h_.fail(buf);
     }
   }
-  ls.written = !ls.writes.empty();
+  // an older value written back leaves the newer one to a later writeback
+  ls.written = !ls.writes.empty() || stale;
   ls.held.clear();
   ls.last_writeback = h_.cycle();
   ls.wb_in_flight++;
