@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, each time by reviewers who had no part in it and worked concrete cases
+The plan was reviewed before design work, and again before its revision, each time by reviewers who had no part in it and worked concrete cases
 through it. The protocol models then checked the ordering and replay rules. Each fault found is listed below with its
 fix and the tests that cover it. Test names are those of ``make test`` (``Vtb --list``), unit benches are named by
 their folder under ``dv/unit``, and the protocol models are described in :doc:`protocol_models`.
@@ -36,12 +36,12 @@ First review
    * - DR-4
      - protocol violation
      - Same ID from two domains, or an erroneous request behind a same-ID miss, answers out of order.
-     - The port holds a request whose direction and ``ID[3:0]`` match a request queued for another domain. Errors take an order ticket like any request.
+     - The port holds a request whose direction and ID match a request queued for another domain. Errors take an order ticket like any request.
      - ``same_id_domains``, ``same_id_miss_then_hit_domains``, ``error_behind_same_id_miss``, ``illegal``
    * - DR-5
      - hang
      - Requests of one ID waiting on each other never wake, or wake in the wrong order.
-     - Order tickets per direction and ``ID[3:0]``, so a request waits only for older ones.
+     - Order tickets per direction and ID, so a request waits only for older ones.
      - ``one_id_miss_hits_misses``, ``id_order``, ``unit/mshr``, message model
    * - DR-6
      - requirement missed (latency)
@@ -116,6 +116,47 @@ Second review
      - Write-miss traffic takes every free writeback entry, so the walk never ends.
      - A WALK that has waited 16 slots issues ahead of FILL and takes the next free writeback entry.
      - ``walk_progress_under_write_misses``
+
+Review of the revised pipeline
+------------------------------
+
+The split of the compare stage, the per-ID order table and the register and RAM changes that came with them were
+reviewed before design in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 28 28 20
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - RR-1
+     - requirement missed (latency, R busy)
+     - A fan-out register and a collection register added behind the split decision put the first read beat at cycle 10, and an R line reserved at issue comes back about 12 cycles later, so six lines cap the R channel near 83%.
+     - The data path loads its array command registers from the decision at the same edge as the decision register, and the collection register drives R when the queue is empty, so the first beat comes at cycle 8. The R queue holds eight lines.
+     - ``perf_latency`` and ``perf_rbusy`` at every build, ``unit/dp``
+   * - RR-2
+     - hang
+     - With tickets only in a target RAM, the service picker keeps choosing a held hit that is not due and never serves the due miss of the same ID in another entry.
+     - The head target's order slot and ticket stay in flops and give the picker a due vector.
+     - ``same_id_hit_held_behind_miss``, ``unit/mshr`` (held hit in a lower entry than its miss)
+   * - RR-3
+     - data corruption or hang
+     - A partial write sees its line's entry accepting targets at stage 4 while the entry's FILL is picked, and merges at stage 5 after the FILL read the dirty bit.
+     - No FILL is picked and no last failed-fill target is served while the op at stage 5 has the line. Ops at stages 3 and 4 re-check the entry at stage 5 and take a WAIT.
+     - ``partial_write_around_fill``, ``unit/mshr`` (writes one to five cycles around the FILL pick), pipeline model
+   * - RR-4
+     - protocol violation or hang
+     - A request admitted because its ID was present finds the ID's entry freed before its decision, and another ID has taken the partition's last slot.
+     - The order table entry is taken at admission and counts admitted requests whose responses have not been queued, so it is freed only when that count is zero.
+     - ``id_reuse_at_last_response``, ``order_partition_full_reuse``
+   * - RR-5
+     - protocol violation
+     - A same-ID hit reaches the R queue four cycles after its decision while an error decided two cycles later is pushed at once and overtakes it.
+     - Already handled by construction: hits, errors, fill-buffer serves and held pushes are all commands of the one in-order data path queue, and each pushes its response at the same stage, so responses take their queue places in decision order.
+     - ``push_order``, ``hit_error_fill_serve_order``
 
 Protocol models
 ---------------

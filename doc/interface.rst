@@ -145,7 +145,7 @@ Timing
 ~~~~~~
 
 Outside a re-key, with the R channel ready and no older read of the same ID waiting, a read hit returns its first beat
-at most 9 cycles after the AR handshake (cycle 0). The present pipeline returns it after 7 cycles. The R channel can be
+at most 9 cycles after the AR handshake (cycle 0). The present pipeline returns it after 8 cycles. The R channel can be
 100% busy with read hits.
 
 Downstream port
@@ -221,7 +221,7 @@ lookup pipeline to drain (a few cycles), switches to the new salts and starts a 
 ``STATUS.WALKING`` is 1. Lines installed under the old salts stay readable during the walk: a miss under the new salts
 looks up the old candidates before reading memory and moves a line it finds. The walk writes back dirty old lines and
 invalidates clean ones. When it ends, ``IRQ_STATUS.REKEY_DONE`` is set and ``STATUS.REKEY_BUSY`` clears. A read hit may
-take longer than 7 cycles during a re-key. Every request completes with the same data as without a re-key.
+take longer than 8 cycles during a re-key. Every request completes with the same data as without a re-key.
 
 The re-key takes ``3R + 1`` TRNG words, more when a zero ``salt_left`` or seed is drawn again, and about ``TAG_BITS``
 cycles to compute the key streams. The pipeline then stops admitting for the few cycles it takes to drain, and again

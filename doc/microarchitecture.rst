@@ -149,15 +149,17 @@ Cycle   Stage     Work
 5       decide    rows and hit vector corrected for the decision one ahead, MSHR view checked again, decision
                   ``decision_nxt``; MSHR entries, order tickets, the choice LFSR and the occupancy change update
                   at the end of this cycle, and the decision is registered in ``decision_r``
-6       act       ``decision_r`` (port ``o_dec``) drives the tag and state writes, the data path command, token and
-                  space returns; occupancy counters updated
-7       data      data array output, R queue write at the end of the cycle
-8       --        first R beat valid
+6       act       ``decision_r`` (port ``o_dec``) drives the tag and state writes, token and space returns; occupancy
+                  counters updated; the data macros are addressed from the array command registers, which were
+                  loaded at the same edge as ``decision_r``
+7       data      data array output into the collection register ``collect_r``
+8       --        first R beat valid, driven from ``collect_r`` when the R queue is empty
 ======= ========= ==============================================================================================
 
 A read hit therefore returns its first beat 8 cycles after AR acceptance, inside the 9-cycle requirement.
-``decision_r`` is the register that the data path fans out to its array command, so the data path adds no
-register of its own in front of the array.
+The data path loads its array command registers from ``decision_nxt`` at the same edge as ``decision_r``, one copy
+per macro group, so they are the decision register's fan-out copies and no register lies between the decision and
+the array.
 
 Arbiter
 ~~~~~~~
@@ -361,8 +363,8 @@ Commands
 ~~~~~~~~
 
 The command queue (``DQ_DEPTH`` entries) takes at most one pipeline command and one MSHR command a cycle. Commands are
-ordered by decision: the command of ``dec5`` comes first, then the MSHR command of the same cycle, then the command of
-``dec4``. They execute strictly in this order, one a cycle, and each pushes its response at the same stage. A hit, an
+ordered by decision: the command of the decision register ``dec`` comes first, then the MSHR command of the same cycle,
+then the command of the decision being made (``dec_nxt``). They execute strictly in this order, one a cycle, and each pushes its response at the same stage. A hit, an
 error, a fill buffer serve and a held push therefore take their R or B queue places in decision order, whichever unit
 produced the command. The data array is one 512-bit line an access, so a read-merge-write takes two array cycles.
 
@@ -396,9 +398,9 @@ Execution
 ~~~~~~~~~
 
 A command is chosen one cycle before it executes. The choice is the oldest command: the queue head or, with an empty
-queue, the command of ``dec5`` that has not issued yet, the arriving MSHR command, or the command of ``dec4``, in that
+queue, the command of ``dec`` that has not issued yet, the arriving MSHR command, or the command of ``dec_nxt``, in that
 order. The array command registers are loaded at the end of this cycle. For a decision that finds the queue empty they
-are loaded at the same edge and from the same value as ``dec5``, so the decision register is the data command's fan-out
+are loaded at the same edge and from the same value as ``dec``, so the decision register is the data command's fan-out
 register and no stage lies between them. Nothing stalls after the choice.
 
 ===== ========= =================================================================================================
@@ -413,17 +415,16 @@ C     ``co_r``  response pushed from ``collect_r``, write data merged, fill buff
 W     --        array write
 ===== ========= =================================================================================================
 
-A read hit decided in cycle 4 (``dec4``) is in X in cycle 5 and in F in cycle 6, and ``collect_r`` drives its first
-R beat in cycle 7 when the R queue is empty. With the compare stage split in two the decision is made in cycle 5 and
-the first beat comes in cycle 8.
+A read hit decided in cycle 5 (``dec_nxt``) is in X in cycle 6 and in F in cycle 7, and ``collect_r`` drives its first
+R beat in cycle 8 when the R queue is empty.
 
 A command that reads the array is not chosen while a command in X or F writes the same slot, or while the command in C
 writes the array, because that write takes the port in the next cycle. A command that reads a fill buffer slot is not
 chosen while a command in X or F writes that slot. A read-merge-write therefore holds a later read of its slot for
 three cycles, and victim reads and FILL installs keep their order with every command around them. An arriving MSHR
-command and the command of ``dec4`` are checked against stage flags only (any array write in X, F or C, any fill buffer
-write in X or F) to keep the logic behind them short. A decision chosen from ``dec4`` gets its writeback entry a cycle
-later, at ``dec5``, and carries it from X into F.
+command and the command of ``dec_nxt`` are checked against stage flags only (any array write in X, F or C, any fill buffer
+write in X or F) to keep the logic behind them short. A decision chosen from ``dec_nxt`` gets its writeback entry a cycle
+later, at ``dec``, and carries it from X into F.
 
 Data array
 ~~~~~~~~~~
