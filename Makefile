@@ -12,7 +12,7 @@ RTL_F := rtl/cht_llc.f
 JOBS ?= 4
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-format test elab model synth pnr mutants clean
+.PHONY: all lint lint-format test elab model synth pnr mutants formal clean
 all: lint elab test
 
 lint: lint-format $(addprefix lint-,$(CONFIGS))
@@ -44,6 +44,9 @@ pnr:
 
 mutants:
 	dv/mutants/run_mutants.sh
+
+formal:
+	formal/run.sh
 
 clean:
 	rm -rf $(BUILD)

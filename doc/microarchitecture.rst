@@ -363,3 +363,133 @@ The testbench reads the arrays only through the behavioral RAM models, whose arr
 with way 0 lowest, each ``{tag, epoch, owner}`` from the most significant bit down. A state row is ``state_row_t``,
 ``{valid, dirty, plru}`` from the most significant bit down, with way 0 the lowest bit of each field. The data array is ``u_dp.u_data_ram``, row ``(bank * SETS + set) * WAYS +
 way``, and the fill buffer halves are ``u_dp.u_fill_buf.g_half[h].u_ram``.
+
+Formal
+------
+
+The properties that simulation misses most easily are proved with SymbiYosys at a small build (R 2, 2 ways, 4 MSHRs,
+2 domains, ``CHT_CAPACITY_KIB`` 1, so 4 sets a bank). Each unit has one checker module in ``dv/sva`` that is bound to the
+unit. Its assert properties are the unit's guarantees, and its assume properties state what the neighbouring units
+guarantee to it. The same checkers are compiled into the top-level testbench, where Verilator checks the assumptions as
+assertions too, so every assumption made for a proof is also checked at full size in every top-level test. A wrapper in
+``formal`` drives the unit from free inputs for the proof. ``make formal`` runs ``formal/run.sh``, which runs the proofs
+in parallel (``JOBS``, by default the number of processors) and fails when any proof fails, times out or ends
+undecided. Logs are written to ``build/formal``.
+
+Yosys reads properties with ``read_slang``, which takes a clocked ``assert property`` of one expression only, so every
+property is written as one boolean expression with ``disable iff (!i_rst_n)``. A check that spans cycles keeps its
+history in checker registers.
+
+============= ====================== ============================================================================
+Checker       Property               Meaning
+============= ====================== ============================================================================
+cht_mshr      a_unique_line          no two live entries hold one line
+cht_mshr      a_alloc_empty          an entry is allocated only when every request it accepted has pushed or left
+cht_mshr      a_merge_room           a merge joins an entry that holds a line and has a free target slot
+cht_mshr      a_replay_waiting       a REPLAY carries the request that its entry holds
+cht_mshr      a_push_waiting         a push from the file is the oldest request of its entry still waiting
+cht_mshr      a_free_served          a free entry holds no waiting request
+cht_mshr      a_pipe_push_order,     every push, from the pipeline or the file, is the next in decision order of
+              a_mshr_push_order      its direction and ID bucket
+cht_mshr      a_read_after_writeback no AR is sent for a line whose writeback is waiting for its B
+cht_mshr      a_fill_after_writeback no FILL issues for such a line
+cht_dp_wb_buf a_set_at_alloc         every writeback is announced with its line and a free index when allocated
+cht_dp_wb_buf a_clear_at_b           a writeback is cleared only by its B response
+cht_dp_wb_buf a_line_table           the line table holds exactly the writebacks without B
+cht_dp_wb_buf a_aw_line              AW carries an allocated writeback's line, once
+cht_dp_wb_buf a_aw_line_order        AW is sent only after every older writeback of the line has its B
+cht_up_admit  a_tokens_conserved     a domain's in-use count equals its admissions minus its returns
+cht_up_admit  a_entries_conserved    the global count equals all admissions minus all returns
+cht_up_admit  a_quota                a domain is admitted only below its quota
+cht_up_admit  a_entries_bound        a request is admitted only while fewer than MSHRS entries are held
+cht_mshr_pick a_grant_within_count   a requester that keeps asking is granted within COUNT taken offers
+cht_mshr_pick a_offer_requested      an offer goes to a requester
+============= ====================== ============================================================================
+
+The MSHR checker follows requests by their decisions and pushes alone. It keeps a copy of every entry's requests in
+arrival order, with a ticket taken at the first decision from its own count per direction and bucket, so the order
+properties do not rely on the order tickets of the RTL. Together the first seven properties say that every accepted
+request is pushed exactly once, in arrival order within its entry and in decision order within its bucket.
+
+The writeback hazard is split at the interface between the two units. The writeback buffer's checker proves that the
+set and clear events and the line table describe the outstanding writebacks exactly. The MSHR checker assumes this and
+proves that no read or FILL of such a line leaves the file.
+
+Environment
+~~~~~~~~~~~
+
+The MSHR proof uses the real arbiter, the pipeline registers up to the compare stage and the decision logic. The tag
+and state arrays, the hashes and the allocator are free inputs, so any hit, way or victim can occur at any decision.
+The following are assumed, each for the reason given:
+
+* Admission issues no request while MSHRS requests are held, because its global count holds one entry per request
+  until a returning decision or the release of its entry.
+* Requests and writebacks use four lines, and requests two IDs in two buckets. Lines and buckets are only compared for
+  equality, so this shows every way that four entries can share a line or a bucket.
+* The data path reports a fill only for a read that memory received, and releases a fill buffer slot only after the
+  decision or the last service that reads it.
+* The writeback buffer behaves as its own checker proves.
+
+The writeback buffer proof assumes four lines for the same reason, a free entry at every allocation (the reservation
+protocol), line data written once and in allocation order (the command queue executes in decision order), and a B
+response only after a write's data. The admission proof assumes that the tag pipeline decides only admitted requests
+with a legal decision, that the MSHR file releases only held entries, and that the arbiter issues only an offered
+request.
+
+Results
+~~~~~~~
+
+The proofs are listed with the engine, the depth and the result of ``make formal`` with ``JOBS=2`` on a shared
+machine. A bounded run (BMC) checks every cycle from reset up to the depth given. The admission and picker proofs are
+unbounded.
+
+================ ======================================= ============ =========== ====== ========
+Run              Properties                              Engine       Depth       Result Time (s)
+================ ======================================= ============ =========== ====== ========
+cht_mshr.lines   a_unique_line                           smtbmc yices BMC, 12     pass   110
+cht_mshr.targets a_alloc_empty to a_mshr_push_order      smtbmc yices BMC, 9      pass   27
+cht_mshr.hazards a_read_after_writeback,                 smtbmc yices BMC, 9      pass   62
+                 a_fill_after_writeback
+cht_mshr.covers  c_merge, c_read, c_serve_read,          smtbmc yices cover, 9    pass   14
+                 c_fill_during_writeback
+cht_dp_wb_buf    all five                                abc bmc3     BMC, 13     pass   77
+cht_up_admit     all four                                abc pdr      unbounded   pass   14
+cht_mshr_pick    both, COUNT 4                           abc pdr      unbounded   pass   1
+m20              equivalence of ``cht_dp_cmdq``          eqy, sat     --          pass   160
+================ ======================================= ============ =========== ====== ========
+
+The whole target took 4 minutes. The cover run shows that the bounded MSHR runs reach a merge, an AR, a read served
+from the file and a FILL issued while a writeback is outstanding, each by cycle 7. The MSHR runs do not reach a FILL decision, a WAIT replay or the reuse
+of an entry, which take 10 to 15 cycles from reset, because each further cycle took several times longer than the one
+before and the next one did not finish within minutes. The same properties are checked over those sequences at full
+size in every top-level test. For the writeback buffer, abc pdr did not converge within two minutes and k-induction
+to depth 12 did not close without further invariants, so it is bounded too. The picker bound is exact: a
+requester can see COUNT - 1 other grants before its own. The serve and release pickers take an offer every cycle, so
+an entry that keeps requesting service or release is granted within MSHRS cycles.
+
+These properties were seen to fail on a fault planted in a copy of the RTL: a_read_after_writeback (hazard bits
+cleared at allocation), a_fill_after_writeback (a FILL request that ignores them), a_push_waiting (a merge written
+into target 0), a_mshr_push_order (service before the entry is due), a_unique_line (the view without line hits),
+a_aw_line_order (the buffer's same-line hold removed), a_tokens_conserved, a_quota and a_entries_bound. The picker
+bound fails when it is tightened by one. No proof covers the progress of the tag pipeline arbiter.
+
+Signals
+~~~~~~~
+
+The checkers read module ports, except for these internal signals, which a rename must follow:
+
+============== ============ ===================================================================
+Module         Signal       Use
+============== ============ ===================================================================
+cht_mshr       ``free``     entry is FREE (``o_free`` of each ``cht_mshr_entry``)
+cht_mshr       ``live``     entry is a line entry (``o_live``)
+cht_mshr       ``line``     entry's line (``o_line``)
+cht_up_admit   ``total_r``  global entry count
+============== ============ ===================================================================
+
+Mutant M20
+~~~~~~~~~~
+
+M20 lets the merge loop of ``cht_dp_cmdq`` run one pass past the last byte. ``formal/m20.eqy`` compares
+``cht_dp_cmdq`` with a copy that has the mutant's line applied, and eqy proves the two equivalent, because the extra
+pass writes bits beyond the end of ``merged_line``. ``formal/run.sh m20`` runs it alone.

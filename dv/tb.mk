@@ -17,6 +17,7 @@ RTL_FILES := $(if $(wildcard $(ROOT)/rtl/cht_llc.f),\
   $(shell sed -e 's/#.*//' -e '/^[[:space:]]*$$/d' $(ROOT)/rtl/cht_llc.f),\
   rtl/cht_pkg.sv $(filter-out rtl/cht_pkg.sv,$(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/rtl/*_pkg.sv))) \
   $(filter-out %_pkg.sv %_asap7.sv,$(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/rtl/*.sv))))
+RTL_FILES += $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/dv/sva/*.sv))
 
 TB_SOURCES := $(wildcard $(ROOT)/dv/tb/*.cpp) $(wildcard $(ROOT)/dv/model/*.cpp) \
   $(filter-out $(addprefix $(ROOT)/dv/tests/,$(EXCLUDE_TESTS)),$(wildcard $(ROOT)/dv/tests/*.cpp))

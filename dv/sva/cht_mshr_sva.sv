@@ -1,0 +1,340 @@
+module cht_mshr_sva
+  import cht_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // only the fields that the checks name are read
+    /* verilator lint_off UNUSEDSIGNAL */
+
+    // decisions and pushes
+    input dec_t  i_dec4,
+    input logic  i_mcmd_valid,
+    input mcmd_t i_mcmd,
+
+    // downstream reads and fills
+    input logic                   i_arvalid,
+    input logic                   i_arready,
+    input logic     [ID_BITS-1:0] i_arid,
+    input logic     [PA_BITS-1:0] i_araddr,
+    input logic                   i_fill_issue,
+    input mshr_op_t               i_fill_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // data path events
+    input logic      i_fill_done_valid,
+    input mshr_idx_t i_fill_done_entry,
+    input logic      i_fb_release_valid,
+    input mshr_idx_t i_fb_release_entry,
+
+    // writeback events
+    input logic                        i_wb_set_valid,
+    input wb_idx_t                     i_wb_set_idx,
+    input line_addr_t                  i_wb_set_line,
+    input logic                        i_wb_clr_valid,
+    input wb_idx_t                     i_wb_clr_idx,
+    input logic       [WB_ENTRIES-1:0] i_wb_line_valid,
+    input line_addr_t [WB_ENTRIES-1:0] i_wb_line,
+
+    // entry status
+    input logic       [MSHRS-1:0] i_free,
+    input logic       [MSHRS-1:0] i_live,
+    input line_addr_t [MSHRS-1:0] i_line
+);
+
+  localparam int unsigned COUNT_BITS = TARGET_BITS + 1;
+
+  typedef struct packed {
+    logic    is_write;
+    axi_id_t id;
+    ticket_t ticket;
+  } target_t;
+
+  // requests accepted by each entry in arrival order, and how many have pushed or left
+  target_t    [     MSHRS-1:0][   TARGETS-1:0] target_r;
+  target_t    [     MSHRS-1:0][   TARGETS-1:0] target_nxt;
+  logic       [     MSHRS-1:0][COUNT_BITS-1:0] count_r;
+  logic       [     MSHRS-1:0][COUNT_BITS-1:0] count_nxt;
+  logic       [     MSHRS-1:0][COUNT_BITS-1:0] served_r;
+  logic       [     MSHRS-1:0][COUNT_BITS-1:0] served_nxt;
+
+  // order tickets taken and pushed per direction and bucket
+  ticket_t    [           1:0][   BUCKETS-1:0] taken_r;
+  ticket_t    [           1:0][   BUCKETS-1:0] taken_nxt;
+  ticket_t    [           1:0][   BUCKETS-1:0] pushed_r;
+  ticket_t    [           1:0][   BUCKETS-1:0] pushed_nxt;
+
+  // writebacks without B, reads without data, entries draining their fill buffer slot
+  logic       [WB_ENTRIES-1:0]                 wb_out_r;
+  line_addr_t [WB_ENTRIES-1:0]                 wb_line_r;
+  logic       [     MSHRS-1:0]                 read_out_r;
+  logic       [     MSHRS-1:0]                 drain_r;
+  logic                                        ar_wait_r;
+
+  // decision decode
+  logic                                        decide_new;
+  logic                                        decide_replay;
+  logic                                        push_kind;
+  logic                                        keep_kind;
+  logic                                        merge_kind;
+  target_t                                     incoming;
+  target_t                                     replayed;
+  logic                                        replay_has;
+  target_t                                     moved;
+  logic                                        move_valid;
+  target_t                                     served;
+  logic                                        serve_has;
+
+  // checks raised by the update
+  logic                                        alloc_ok;
+  logic                                        merge_ok;
+  logic                                        replay_ok;
+  logic                                        serve_ok;
+  logic                                        pipe_order_ok;
+  logic                                        mshr_order_ok;
+
+  assign decide_new = i_dec4.valid && (i_dec4.op == OP_NEW);
+  assign decide_replay = i_dec4.valid && (i_dec4.op == OP_REPLAY);
+  assign push_kind = (i_dec4.kind == DEC_HIT) || (i_dec4.kind == DEC_ERR);
+  assign keep_kind = (i_dec4.kind == DEC_MISS_ALLOC) || (i_dec4.kind == DEC_WAIT) ||
+      (i_dec4.kind == DEC_HIT_HOLD) || (i_dec4.kind == DEC_ERR_HOLD);
+  assign merge_kind = i_dec4.kind == DEC_MISS_MERGE;
+
+  always_comb begin
+    incoming.is_write = i_dec4.req.is_write;
+    incoming.id       = i_dec4.req.id;
+    incoming.ticket   = taken_r[i_dec4.req.is_write][bucket_of(i_dec4.req.id)];
+  end
+
+  assign replayed = target_r[i_dec4.src_entry][served_r[i_dec4.src_entry][TARGET_BITS-1:0]];
+  assign replay_has = served_r[i_dec4.src_entry] < count_r[i_dec4.src_entry];
+  assign served = target_r[i_mcmd.entry][served_r[i_mcmd.entry][TARGET_BITS-1:0]];
+  assign serve_has = served_r[i_mcmd.entry] < count_r[i_mcmd.entry];
+
+  always_comb begin
+    target_nxt    = target_r;
+    count_nxt     = count_r;
+    served_nxt    = served_r;
+    taken_nxt     = taken_r;
+    pushed_nxt    = pushed_r;
+    alloc_ok      = 1'b1;
+    merge_ok      = 1'b1;
+    replay_ok     = 1'b1;
+    serve_ok      = 1'b1;
+    pipe_order_ok = 1'b1;
+    mshr_order_ok = 1'b1;
+    moved         = incoming;
+    move_valid    = 1'b0;
+
+    // push from the MSHR file, the oldest target of its entry
+    if (i_mcmd_valid) begin
+      serve_ok = serve_has && (served.is_write == i_mcmd.req.is_write) &&
+          (served.id == i_mcmd.req.id);
+      mshr_order_ok = served.ticket == pushed_r[i_mcmd.req.is_write][bucket_of(i_mcmd.req.id)];
+      served_nxt[i_mcmd.entry] = served_r[i_mcmd.entry] + 1'b1;
+      pushed_nxt[i_mcmd.req.is_write][bucket_of(i_mcmd.req.id)] =
+          pushed_r[i_mcmd.req.is_write][bucket_of(i_mcmd.req.id)] + 1'b1;
+    end
+
+    // new request, takes its ticket at its first decision
+    if (decide_new) begin
+      taken_nxt[i_dec4.req.is_write][bucket_of(i_dec4.req.id)] = incoming.ticket + 1'b1;
+      if (push_kind) begin
+        pipe_order_ok = incoming.ticket == pushed_r[i_dec4.req.is_write][bucket_of(i_dec4.req.id)];
+        pushed_nxt[i_dec4.req.is_write][bucket_of(i_dec4.req.id)] = incoming.ticket + 1'b1;
+      end
+      move_valid = keep_kind || merge_kind;
+    end
+
+    // replay of a waiting request, which leaves its entry unless it is kept in place
+    if (decide_replay) begin
+      replay_ok = replay_has && (replayed.is_write == i_dec4.req.is_write) &&
+          (replayed.id == i_dec4.req.id);
+      moved = replayed;
+      if (push_kind) begin
+        pipe_order_ok = replayed.ticket == pushed_r[i_dec4.req.is_write][bucket_of(i_dec4.req.id)];
+        pushed_nxt[i_dec4.req.is_write][bucket_of(i_dec4.req.id)] = replayed.ticket + 1'b1;
+      end
+      if (push_kind || merge_kind || (keep_kind && (i_dec4.entry != i_dec4.src_entry))) begin
+        served_nxt[i_dec4.src_entry] = served_nxt[i_dec4.src_entry] + 1'b1;
+        move_valid = merge_kind || keep_kind;
+      end
+    end
+
+    // the request joins its entry
+    if (move_valid && keep_kind) begin
+      alloc_ok = served_nxt[i_dec4.entry] == count_nxt[i_dec4.entry];
+      target_nxt[i_dec4.entry][0] = moved;
+      count_nxt[i_dec4.entry] = COUNT_BITS'(1);
+      served_nxt[i_dec4.entry] = '0;
+    end
+    if (move_valid && merge_kind) begin
+      merge_ok = (count_r[i_dec4.entry] != '0) && (count_r[i_dec4.entry] < COUNT_BITS'(TARGETS));
+      target_nxt[i_dec4.entry][count_r[i_dec4.entry][TARGET_BITS-1:0]] = moved;
+      count_nxt[i_dec4.entry] = count_r[i_dec4.entry] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r  <= '0;
+      served_r <= '0;
+      taken_r  <= '0;
+      pushed_r <= '0;
+    end else begin
+      count_r  <= count_nxt;
+      served_r <= served_nxt;
+      taken_r  <= taken_nxt;
+      pushed_r <= pushed_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    target_r <= target_nxt;
+  end
+
+  // writeback, read and drain tracking
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_out_r   <= '0;
+      read_out_r <= '0;
+      drain_r    <= '0;
+      ar_wait_r  <= 1'b0;
+    end else begin
+      ar_wait_r <= i_arvalid && !i_arready;
+      if (i_wb_set_valid) begin
+        wb_out_r[i_wb_set_idx] <= 1'b1;
+      end
+      if (i_wb_clr_valid) begin
+        wb_out_r[i_wb_clr_idx] <= 1'b0;
+      end
+      if (i_arvalid && i_arready) begin
+        read_out_r[i_arid[MSHR_BITS-1:0]] <= 1'b1;
+      end
+      if (i_fill_done_valid) begin
+        read_out_r[i_fill_done_entry] <= 1'b0;
+      end
+      if (i_dec4.valid && ((i_dec4.kind == DEC_FILL) || (i_dec4.kind == DEC_FILL_BYPASS))) begin
+        drain_r[i_dec4.src_entry] <= 1'b1;
+      end
+      if (i_mcmd_valid && i_mcmd.last) begin
+        drain_r[i_mcmd.entry] <= 1'b1;
+      end
+      if (i_fb_release_valid) begin
+        drain_r[i_fb_release_entry] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wb_set_valid) begin
+      wb_line_r[i_wb_set_idx] <= i_wb_set_line;
+    end
+  end
+
+  // The writeback buffer announces each writeback once and clears it at its B, and its line
+  // table lists exactly the announced ones. Its own checker proves this.
+  m_wb_set_idle :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_wb_set_valid || !wb_out_r[i_wb_set_idx]);
+  m_wb_clr_out :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_wb_clr_valid || wb_out_r[i_wb_clr_idx]);
+  for (genvar k = 0; k < WB_ENTRIES; k++) begin : g_wb
+    m_wb_table :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_wb_line_valid[k] == wb_out_r[k]) && (!wb_out_r[k] || (i_wb_line[k] == wb_line_r[k])));
+  end
+
+  // the data path reports a fill only for a read it received, and frees a fill buffer slot only
+  // after the command that last reads it
+  m_fill_after_read :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_fill_done_valid || read_out_r[i_fill_done_entry]);
+  m_release_after_drain :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_fb_release_valid || drain_r[i_fb_release_entry]);
+
+  // no two live entries hold one line
+  for (genvar a = 0; a < MSHRS; a++) begin : g_line
+    for (genvar b = a + 1; b < MSHRS; b++) begin : g_other
+      a_unique_line :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(i_live[a] && i_live[b] && (i_line[a] == i_line[b])));
+    end
+  end
+
+  // every accepted request is pushed exactly once, in arrival order within its entry
+  a_alloc_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_ok);
+  a_merge_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_ok);
+  a_replay_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_ok);
+  a_push_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_ok);
+  for (genvar e = 0; e < MSHRS; e++) begin : g_entry
+    a_free_served :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_free[e] || (served_r[e] == count_r[e]));
+  end
+
+  // responses of one direction and bucket push in decision order
+  a_pipe_push_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pipe_order_ok);
+  a_mshr_push_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mshr_order_ok);
+
+  // no read and no fill of a line while a writeback of it waits for B
+  logic ar_new;
+  logic ar_wb_hit;
+  logic fill_wb_hit;
+
+  assign ar_new = i_arvalid && !ar_wait_r;
+  always_comb begin
+    ar_wb_hit   = 1'b0;
+    fill_wb_hit = i_wb_set_valid && (i_wb_set_line == i_fill_op.req.line);
+    for (int k = 0; k < WB_ENTRIES; k++) begin
+      if (wb_out_r[k] && (wb_line_r[k] == i_araddr[PA_BITS-1:OFFSET_BITS])) begin
+        ar_wb_hit = 1'b1;
+      end
+      if (wb_out_r[k] && (wb_line_r[k] == i_fill_op.req.line)) begin
+        fill_wb_hit = 1'b1;
+      end
+    end
+  end
+
+  a_read_after_writeback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ar_new || !ar_wb_hit);
+  a_fill_after_writeback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_fill_issue || !fill_wb_hit);
+
+endmodule
+
+bind cht_mshr cht_mshr_sva u_mshr_sva (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_dec4            (i_dec4),
+    .i_mcmd_valid      (o_mcmd_valid),
+    .i_mcmd            (o_mcmd),
+    .i_arvalid         (o_m_arvalid),
+    .i_arready         (i_m_arready),
+    .i_arid            (o_m_arid),
+    .i_araddr          (o_m_araddr),
+    .i_fill_issue      (i_fill_issue),
+    .i_fill_op         (o_fill_op),
+    .i_fill_done_valid (i_fill_done_valid),
+    .i_fill_done_entry (i_fill_done_entry),
+    .i_fb_release_valid(i_fb_release_valid),
+    .i_fb_release_entry(i_fb_release_entry),
+    .i_wb_set_valid    (i_wb_set_valid),
+    .i_wb_set_idx      (i_wb_set_idx),
+    .i_wb_set_line     (i_wb_set_line),
+    .i_wb_clr_valid    (i_wb_clr_valid),
+    .i_wb_clr_idx      (i_wb_clr_idx),
+    .i_wb_line_valid   (i_wb_line_valid),
+    .i_wb_line         (i_wb_line),
+    .i_free            (free),
+    .i_live            (live),
+    .i_line            (line)
+);

@@ -1,0 +1,277 @@
+module cht_mshr_formal
+  import cht_pkg::*;
+#(
+    localparam int unsigned R_FREE_BITS  = $clog2(RQ_LINES + 1),
+    localparam int unsigned B_FREE_BITS  = $clog2(BQ_DEPTH + 1),
+    localparam int unsigned DQ_FREE_BITS = $clog2(DQ_DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // tag pipeline
+    input logic                                    i_enable,
+    input logic                                    i_walking,
+    input logic                                    i_new_valid,
+    input req_t                                    i_new_req,
+    input logic                                    i_walk_valid,
+    input bank_t                                   i_walk_bank,
+    input index_t                                  i_walk_set,
+    input logic       [ R_FREE_BITS-1:0]           i_r_free,
+    input logic       [ B_FREE_BITS-1:0]           i_b_free,
+    input logic       [DQ_FREE_BITS-1:0]           i_dq_free,
+    input logic       [       WB_BITS:0]           i_wb_free,
+    input logic                                    i_epoch,
+    input index_t     [           R-1:0]           i_set,
+    input tag_entry_t [           R-1:0][WAYS-1:0] i_tags,
+    input state_row_t [           R-1:0]           i_states,
+    input logic                                    i_alloc,
+    input bank_t                                   i_alloc_bank,
+    input way_t                                    i_alloc_way,
+    input logic                                    i_victim_valid,
+    input logic                                    i_victim_dirty,
+    input tag_entry_t                              i_victim,
+
+    // data path
+    input logic                          i_m_arready,
+    input logic                          i_fill_done_valid,
+    input mshr_idx_t                     i_fill_done_entry,
+    input logic                          i_fill_done_err,
+    input logic                          i_fb_release_valid,
+    input mshr_idx_t                     i_fb_release_entry,
+    input logic                          i_wb_set_valid,
+    input wb_idx_t                       i_wb_set_idx,
+    input line_addr_t                    i_wb_set_line,
+    input logic                          i_wb_clr_valid,
+    input wb_idx_t                       i_wb_clr_idx,
+    input logic       [  WB_ENTRIES-1:0] i_wb_line_valid,
+    input line_addr_t [  WB_ENTRIES-1:0] i_wb_line,
+    input logic       [ R_FREE_BITS-1:0] i_mshr_r_free,
+    input logic       [ B_FREE_BITS-1:0] i_mshr_b_free,
+    input logic       [DQ_FREE_BITS-1:0] i_mshr_dq_free
+);
+
+  logic                                    started_r = 1'b0;
+
+  // arbiter
+  logic                                    new_issue;
+  logic                                    fill_valid;
+  mshr_op_t                                fill_op;
+  logic                                    fill_issue;
+  logic                                    replay_valid;
+  mshr_op_t                                replay_op;
+  logic                                    replay_is_probe;
+  logic                                    replay_issue;
+  logic                                    walk_issue;
+  logic                                    issue;
+  op_t                                     issue_op;
+  logic                                    rsv_r;
+  logic                                    rsv_b;
+  logic                                    rsv_wb;
+
+  // pipeline registers up to the compare stage
+  logic                                    t1_valid_r;
+  op_t                                     t1_op_r;
+  logic                                    t2_valid_r;
+  op_t                                     t2_op_r;
+  logic                                    t3_valid_r;
+  op_t                                     t3_op_r;
+
+  // compare stage
+  mshr_view_t                              view;
+  dec_t                                    dec4;
+  logic                                    tag_we;
+  tag_entry_t [      WAYS-1:0]             tag_row;
+  logic                                    state_we;
+  state_row_t                              state_row;
+  logic                                    inc_valid;
+  owner_t                                  inc_owner;
+  logic       [   DOMAINS-1:0][WAY_BITS:0] dec_count;
+
+  // MSHR outputs
+  logic                                    arvalid;
+  logic       [   ID_BITS-1:0]             arid;
+  logic       [   PA_BITS-1:0]             araddr;
+  logic       [           7:0]             arlen;
+  logic       [           2:0]             arsize;
+  logic       [           1:0]             arburst;
+  logic                                    mshr_rsv_r;
+  logic                                    mshr_rsv_b;
+  logic                                    mcmd_valid;
+  mcmd_t                                   mcmd;
+  logic                                    release_valid;
+  owner_t                                  release_domain;
+
+  // admission
+  logic       [QUOTA_BITS-1:0]             admitted_r;
+  logic                                    returned;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  // every trace starts in reset
+  m_reset_first :
+  assume property (@(posedge i_clk) started_r || !i_rst_n);
+
+  // Admission holds one global entry per request from issue until a returning decision or the
+  // release of its MSHR entry, and issues no request while MSHRS are held. This is what keeps an
+  // allocation from finding the file full.
+  assign returned = dec4.valid && (dec4.op == OP_NEW) &&
+      ((dec4.kind == DEC_HIT) || (dec4.kind == DEC_ERR) || (dec4.kind == DEC_MISS_MERGE));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      admitted_r <= '0;
+    end else begin
+      admitted_r <= admitted_r + QUOTA_BITS'(new_issue) - QUOTA_BITS'(returned) -
+          QUOTA_BITS'(release_valid);
+    end
+  end
+
+  m_admission_entries :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_new_valid || (admitted_r < QUOTA_BITS'(MSHRS)));
+
+  // Requests and writebacks use four lines and two IDs in two buckets. The file compares lines
+  // and buckets only for equality, so four lines show every way that four entries can share one,
+  // and two buckets show both same-bucket order and independence across buckets.
+  m_new_line :
+  assume property (@(posedge i_clk) i_new_req.line[LINE_ADDR_BITS-1:2] == '0);
+  m_new_id :
+  assume property (@(posedge i_clk) i_new_req.id[ID_BITS-1:1] == '0);
+  m_wb_line :
+  assume property (@(posedge i_clk) i_wb_set_line[LINE_ADDR_BITS-1:2] == '0);
+
+  // The real arbiter, pipeline registers and decision logic are used. The tag and state arrays,
+  // the hashes and the allocator are replaced by free inputs, so any hit, way or victim can
+  // occur at any decision.
+  cht_tag_arb u_arb (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_enable         (i_enable),
+      .i_bubble         (t2_valid_r && (t2_op_r.op == OP_FILL)),
+      .i_new_valid      (i_new_valid),
+      .i_new_req        (i_new_req),
+      .o_new_issue      (new_issue),
+      .i_fill_valid     (fill_valid),
+      .i_fill_op        (fill_op),
+      .o_fill_issue     (fill_issue),
+      .i_replay_valid   (replay_valid),
+      .i_replay_op      (replay_op),
+      .i_replay_is_probe(replay_is_probe),
+      .o_replay_issue   (replay_issue),
+      .i_walk_valid     (i_walk_valid),
+      .i_walk_bank      (i_walk_bank),
+      .i_walk_set       (i_walk_set),
+      .o_walk_issue     (walk_issue),
+      .i_r_free         (i_r_free),
+      .i_b_free         (i_b_free),
+      .i_dq_free        (i_dq_free),
+      .i_wb_free        (i_wb_free),
+      .o_issue          (issue),
+      .o_op             (issue_op),
+      .o_rsv_r          (rsv_r),
+      .o_rsv_b          (rsv_b),
+      .o_rsv_wb         (rsv_wb)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t1_valid_r <= 1'b0;
+      t2_valid_r <= 1'b0;
+      t3_valid_r <= 1'b0;
+    end else begin
+      t1_valid_r <= issue;
+      t2_valid_r <= t1_valid_r;
+      t3_valid_r <= t2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    t1_op_r <= issue_op;
+    t2_op_r <= t1_op_r;
+    t3_op_r <= t2_op_r;
+  end
+
+  cht_tag_decide u_decide (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (t3_valid_r),
+      .i_op          (t3_op_r),
+      .i_epoch       (i_epoch),
+      .i_set         (i_set),
+      .i_tags        (i_tags),
+      .i_states      (i_states),
+      .i_view        (view),
+      .i_alloc       (i_alloc),
+      .i_alloc_bank  (i_alloc_bank),
+      .i_alloc_way   (i_alloc_way),
+      .i_victim_valid(i_victim_valid),
+      .i_victim_dirty(i_victim_dirty),
+      .i_victim      (i_victim),
+      .o_dec         (dec4),
+      .o_tag_we      (tag_we),
+      .o_tag_row     (tag_row),
+      .o_state_we    (state_we),
+      .o_state_row   (state_row),
+      .o_inc_valid   (inc_valid),
+      .o_inc_owner   (inc_owner),
+      .o_dec_count   (dec_count)
+  );
+
+  cht_mshr u_mshr (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_walking         (i_walking),
+      .i_t4_valid        (t3_valid_r),
+      .i_t4_op           (t3_op_r),
+      .o_view            (view),
+      .i_dec4            (dec4),
+      .o_fill_valid      (fill_valid),
+      .o_fill_op         (fill_op),
+      .i_fill_issue      (fill_issue),
+      .o_replay_valid    (replay_valid),
+      .o_replay_op       (replay_op),
+      .o_replay_is_probe (replay_is_probe),
+      .i_replay_issue    (replay_issue),
+      .o_m_arvalid       (arvalid),
+      .i_m_arready       (i_m_arready),
+      .o_m_arid          (arid),
+      .o_m_araddr        (araddr),
+      .o_m_arlen         (arlen),
+      .o_m_arsize        (arsize),
+      .o_m_arburst       (arburst),
+      .i_fill_done_valid (i_fill_done_valid),
+      .i_fill_done_entry (i_fill_done_entry),
+      .i_fill_done_err   (i_fill_done_err),
+      .i_fb_release_valid(i_fb_release_valid),
+      .i_fb_release_entry(i_fb_release_entry),
+      .i_wb_set_valid    (i_wb_set_valid),
+      .i_wb_set_idx      (i_wb_set_idx),
+      .i_wb_set_line     (i_wb_set_line),
+      .i_wb_clr_valid    (i_wb_clr_valid),
+      .i_wb_clr_idx      (i_wb_clr_idx),
+      .i_wb_line_valid   (i_wb_line_valid),
+      .i_wb_line         (i_wb_line),
+      .i_r_free          (i_mshr_r_free),
+      .i_b_free          (i_mshr_b_free),
+      .o_rsv_r           (mshr_rsv_r),
+      .o_rsv_b           (mshr_rsv_b),
+      .i_dq_free         (i_mshr_dq_free),
+      .o_mcmd_valid      (mcmd_valid),
+      .o_mcmd            (mcmd),
+      .o_release_valid   (release_valid),
+      .o_release_domain  (release_domain)
+  );
+
+  // sequences the bounded runs must reach
+  c_merge :
+  cover property (@(posedge i_clk) i_rst_n && dec4.valid && (dec4.kind == DEC_MISS_MERGE));
+  c_read :
+  cover property (@(posedge i_clk) i_rst_n && arvalid && i_m_arready);
+  c_serve_read :
+  cover property (@(posedge i_clk) i_rst_n && mcmd_valid && !mcmd.req.is_write);
+  c_fill_during_writeback :
+  cover property (@(posedge i_clk) i_rst_n && fill_issue && (i_wb_line_valid != '0));
+
+endmodule
