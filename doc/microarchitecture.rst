@@ -446,19 +446,19 @@ unbounded.
 ================ ======================================= ============ =========== ====== ========
 Run              Properties                              Engine       Depth       Result Time (s)
 ================ ======================================= ============ =========== ====== ========
-cht_mshr.lines   a_unique_line                           smtbmc yices BMC, 12     pass   110
-cht_mshr.targets a_alloc_empty to a_mshr_push_order      smtbmc yices BMC, 9      pass   27
-cht_mshr.hazards a_read_after_writeback,                 smtbmc yices BMC, 9      pass   62
+cht_mshr.lines   a_unique_line                           smtbmc yices BMC, 12     pass   75
+cht_mshr.targets a_alloc_empty to a_mshr_push_order      smtbmc yices BMC, 9      pass   26
+cht_mshr.hazards a_read_after_writeback,                 smtbmc yices BMC, 9      pass   65
                  a_fill_after_writeback
-cht_mshr.covers  c_merge, c_read, c_serve_read,          smtbmc yices cover, 9    pass   14
+cht_mshr.covers  c_merge, c_read, c_serve_read,          smtbmc yices cover, 9    pass   18
                  c_fill_during_writeback
-cht_dp_wb_buf    all five                                abc bmc3     BMC, 13     pass   77
-cht_up_admit     all four                                abc pdr      unbounded   pass   14
-cht_mshr_pick    both, COUNT 4                           abc pdr      unbounded   pass   1
-m20              equivalence of ``cht_dp_cmdq``          eqy, sat     --          pass   160
+cht_dp_wb_buf    all five                                abc bmc3     BMC, 13     pass   91
+cht_up_admit     all four                                abc pdr      unbounded   pass   17
+cht_mshr_pick    both, COUNT 4                           abc pdr      unbounded   pass   2
+m20              equivalence of ``cht_dp_cmdq``          eqy, sat     --          pass   125
 ================ ======================================= ============ =========== ====== ========
 
-The whole target took 4 minutes. The cover run shows that the bounded MSHR runs reach a merge, an AR, a read served
+The whole target took under 4 minutes. The cover run shows that the bounded MSHR runs reach a merge, an AR, a read served
 from the file and a FILL issued while a writeback is outstanding, each by cycle 7. The MSHR runs do not reach a FILL decision, a WAIT replay or the reuse
 of an entry, which take 10 to 15 cycles from reset, because each further cycle took several times longer than the one
 before and the next one did not finish within minutes. The same properties are checked over those sequences at full
