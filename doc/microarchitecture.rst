@@ -481,8 +481,8 @@ cht_mshr      a_merge_room           a merge joins an entry that holds a line an
 cht_mshr      a_replay_waiting       a REPLAY carries the request that its entry holds
 cht_mshr      a_push_waiting         a push from the file is the oldest request of its entry still waiting
 cht_mshr      a_free_served          a free entry holds no waiting request
-cht_mshr      a_pipe_push_order,     every push, from the pipeline or the file, is the next in decision order of
-              a_mshr_push_order      its direction and ID bucket
+cht_mshr      a_pipe_push_order,     every push, from the pipeline or the file, carries its own order slot and is
+              a_mshr_push_order      the next in decision order of its direction and slot
 cht_mshr      a_read_after_writeback no AR is sent for a line whose writeback is waiting for its B
 cht_mshr      a_fill_after_writeback no FILL issues for such a line
 cht_dp_wb_buf a_set_at_alloc         every writeback is announced with its line and a free index when allocated
@@ -496,12 +496,26 @@ cht_up_admit  a_quota                a domain is admitted only below its quota
 cht_up_admit  a_entries_bound        a request is admitted only while fewer than MSHRS entries are held
 cht_mshr_pick a_grant_within_count   a requester that keeps asking is granted within COUNT taken offers
 cht_mshr_pick a_offer_requested      an offer goes to a requester
+cht_up_order  a_entries_conserved    an entry's count equals its admissions minus its pushes
+cht_up_order  a_entry_id             a held entry keeps the ID it was allocated for
+cht_up_order  a_free_drained         an entry is freed only by the push that leaves it empty
+cht_up_order  a_alloc_empty          admission allocates only an entry that holds no request
+cht_up_order  a_join_owner           admission joins only an entry of its ID that is held or was just emptied
+cht_up_order  a_lookup               the lookup joins exactly when an entry keeps the ID, and names that entry
+cht_up_order  a_one_entry_per_id     no two held entries share an ID
+cht_up_order  a_partition            a partition offers a free entry of its own exactly when it has one
 ============= ====================== ============================================================================
 
 The MSHR checker follows requests by their decisions and pushes alone. It keeps a copy of every entry's requests in
-arrival order, with a ticket taken at the first decision from its own count per direction and bucket, so the order
-properties do not rely on the order tickets of the RTL. Together the first seven properties say that every accepted
-request is pushed exactly once, in arrival order within its entry and in decision order within its bucket.
+arrival order, with a sequence number taken at the first decision from its own count per direction and order slot
+(the slot that admission writes into the request), so the order properties do not rely on the issue and done counters
+of ``cht_order_tickets``. Together the first seven properties say that every accepted request is pushed exactly once,
+in arrival order within its entry and in decision order within its ID.
+
+The order table checker counts the requests admitted to each entry and not yet pushed, from the admission and push
+ports alone. An entry is freed only when that count reaches zero, so no admitted request is still undecided and every
+ticket taken for the slot is done. The MSHR push reaches the table a cycle late, and the checker adds it back when it
+compares counts.
 
 The writeback hazard is split at the interface between the two units. The writeback buffer's checker proves that the
 set and clear events and the line table describe the outstanding writebacks exactly. The MSHR checker assumes this and
@@ -510,21 +524,25 @@ proves that no read or FILL of such a line leaves the file.
 Environment
 ~~~~~~~~~~~
 
-The MSHR proof uses the real arbiter, the pipeline registers up to the compare stage and the decision logic. The tag
-and state arrays, the hashes and the allocator are free inputs, so any hit, way or victim can occur at any decision.
-The following are assumed, each for the reason given:
+The MSHR proof uses the real arbiter, the pipeline registers up to the decide stage, the decision logic and the
+order counters. The tag and state arrays, the hashes, the compare stage's hits and the allocator are free inputs, so
+any hit, way or victim can occur at any decision. The following are assumed, each for the reason given:
 
 * Admission issues no request while MSHRS requests are held, because its global count holds one entry per request
   until a returning decision or the release of its entry.
-* Requests and writebacks use four lines, and requests two IDs in two buckets. Lines and buckets are only compared for
-  equality, so this shows every way that four entries can share a line or a bucket.
+* Requests and writebacks use four lines, and requests two order slots, each with its own ID. Lines and slots are only
+  compared for equality, so this shows every way that four entries can share a line or an ID.
+* At most one way hits, as the compare stage's own assertion checks.
 * The data path reports a fill only for a read that memory received, and releases a fill buffer slot only after the
   decision or the last service that reads it.
 * The writeback buffer behaves as its own checker proves.
 
 The writeback buffer proof assumes four lines for the same reason, a free entry at every allocation (the reservation
 protocol), line data written once and in allocation order (the command queue executes in decision order), and a B
-response only after a write's data. The admission proof assumes that the tag pipeline decides only admitted requests
+response only after a write's data. The order table proof drives admission as the port does, a cycle after the
+lookup, joining the entry that the lookup names or taking the entry that the partition offers, with eight IDs so that
+a partition can fill. It assumes that the pipeline and the MSHR file push only admitted requests, and that an entry
+holds fewer than MSHRS times (TARGETS + 1) requests, which admission guarantees. The admission proof assumes that the tag pipeline decides only admitted requests
 with a legal decision, that the MSHR file releases only held entries, and that the arbiter issues only an offered
 request.
 
@@ -535,34 +553,45 @@ The proofs are listed with the engine, the depth and the result of ``make formal
 machine. A bounded run (BMC) checks every cycle from reset up to the depth given. The admission and picker proofs are
 unbounded.
 
-================ ======================================= ============ =========== ====== ========
-Run              Properties                              Engine       Depth       Result Time (s)
-================ ======================================= ============ =========== ====== ========
-cht_mshr.lines   a_unique_line                           smtbmc yices BMC, 12     pass   75
-cht_mshr.targets a_alloc_empty to a_mshr_push_order      smtbmc yices BMC, 9      pass   26
-cht_mshr.hazards a_read_after_writeback,                 smtbmc yices BMC, 9      pass   65
-                 a_fill_after_writeback
-cht_mshr.covers  c_merge, c_read, c_serve_read,          smtbmc yices cover, 9    pass   18
-                 c_fill_during_writeback
-cht_dp_wb_buf    all five                                abc bmc3     BMC, 13     pass   91
-cht_up_admit     all four                                abc pdr      unbounded   pass   17
-cht_mshr_pick    both, COUNT 4                           abc pdr      unbounded   pass   2
-m20              equivalence of ``cht_dp_cmdq``          eqy, sat     --          pass   125
-================ ======================================= ============ =========== ====== ========
+=================== ======================================= ============ =========== ====== ========
+Run                 Properties                              Engine       Depth       Result Time (s)
+=================== ======================================= ============ =========== ====== ========
+cht_mshr.lines      a_unique_line                           smtbmc yices BMC, 12     pass   17
+cht_mshr.targets    a_alloc_empty to a_mshr_push_order      smtbmc yices BMC, 9      pass   9
+cht_mshr.hazards    a_read_after_writeback,                 smtbmc yices BMC, 9      pass   9
+                    a_fill_after_writeback
+cht_mshr.covers     c_merge, c_read, c_serve_read,          smtbmc yices cover, 9    pass   13
+                    c_fill_during_writeback
+cht_dp_wb_buf       all five                                abc bmc3     BMC, 13     pass   47
+cht_up_admit        all four                                abc pdr      unbounded   pass   8
+cht_mshr_pick       both, COUNT 4                           abc pdr      unbounded   pass   1
+cht_up_order.checks all eight                               abc bmc3     BMC, 12     pass   141
+cht_up_order.covers c_join, c_partition_full, c_reuse       smtbmc yices cover, 12   pass   2
+m20                 equivalence of ``cht_dp_cmdq``          eqy, sat     --          pass   84
+=================== ======================================= ============ =========== ====== ========
 
-The whole target took under 4 minutes. The cover run shows that the bounded MSHR runs reach a merge, an AR, a read served
-from the file and a FILL issued while a writeback is outstanding, each by cycle 7. The MSHR runs do not reach a FILL decision, a WAIT replay or the reuse
-of an entry, which take 10 to 15 cycles from reset, because each further cycle took several times longer than the one
-before and the next one did not finish within minutes. The same properties are checked over those sequences at full
-size in every top-level test. For the writeback buffer, abc pdr did not converge within two minutes and k-induction
-to depth 12 did not close without further invariants, so it is bounded too. The picker bound is exact: a
-requester can see COUNT - 1 other grants before its own. The serve and release pickers take an offer every cycle, so
-an entry that keeps requesting service or release is granted within MSHRS cycles.
+The whole target took about 2 minutes with the order table run at depth 8 (14 seconds). That run was then deepened to
+12 and run alone. The MSHR proof sees the compare stage's hits as free inputs rather than computing them
+from free tag rows, which made each run faster than before at the same depth. Because the pipeline is one stage
+longer, the same depth holds one decision fewer. The cover run shows that the bounded MSHR runs reach a merge by cycle
+7, and an AR, a read served from the file and a FILL issued while a writeback is outstanding by cycle 8. The MSHR runs
+do not reach a FILL decision, a WAIT replay or the reuse of an entry, which take more cycles from reset than the
+depths above. The same properties are checked over those sequences at full size in every top-level test. For the
+writeback buffer, abc pdr did not converge within two minutes and k-induction to depth 12 did not close without
+further invariants, so it is bounded too. The order table is bounded as well. Its abc pdr run did not converge within
+300 seconds. K-induction to depth 8 closed in about 3 minutes before a_join_owner allowed a join into an entry emptied
+at the edge before it, and did not finish within 480 seconds after that. The order table covers reach a join by cycle
+4, and a full partition and the reuse of a freed entry by cycle 6.
+The picker bound is exact: a requester can see COUNT - 1 other grants before its own. The serve and release pickers
+take an offer every cycle, so an entry that keeps requesting service or release is granted within MSHRS cycles.
 
 These properties were seen to fail on a fault planted in a copy of the RTL: a_read_after_writeback (hazard bits
 cleared at allocation), a_fill_after_writeback (a FILL request that ignores them), a_push_waiting (a merge written
 into target 0), a_mshr_push_order (service before the entry is due), a_unique_line (the view without line hits),
-a_aw_line_order (the buffer's same-line hold removed), a_tokens_conserved, a_quota and a_entries_bound. The picker
+a_aw_line_order (the buffer's same-line hold removed), a_tokens_conserved, a_quota and a_entries_bound. On the split
+pipeline, a_pipe_push_order fails when the view reports every op due, a_lookup when the lookup joins an entry freed at
+the same edge, and a_partition when the error partition offers ORDER_IDS entries. The earlier faults were not planted
+again on this pipeline. The picker
 bound fails when it is tightened by one. No proof covers the progress of the tag pipeline arbiter.
 
 Signals
@@ -577,6 +606,8 @@ cht_mshr       ``free``     entry is FREE (``o_free`` of each ``cht_mshr_entry``
 cht_mshr       ``live``     entry is a line entry (``o_live``)
 cht_mshr       ``line``     entry's line (``o_line``)
 cht_up_admit   ``total_r``  global entry count
+cht_up_order   ``count_r``  requests admitted to an entry and not yet pushed
+cht_up_order   ``id_r``     ID of an entry
 ============== ============ ===================================================================
 
 Mutant M20

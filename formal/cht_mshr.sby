@@ -19,7 +19,7 @@ timeout 480
 smtbmc yices
 
 [script]
-read_slang -D CHT_R=2 -D CHT_WAYS=2 -D CHT_MSHRS=4 -D CHT_DOMAINS=2 -D CHT_CAPACITY_KIB=1 cht_pkg.sv cht_tag_arb.sv cht_tag_decide.sv cht_mshr_order.sv cht_mshr_pick.sv cht_mshr_entry.sv cht_mshr.sv cht_mshr_sva.sv cht_mshr_formal.sv --top cht_mshr_formal
+read_slang -D CHT_R=2 -D CHT_WAYS=2 -D CHT_MSHRS=4 -D CHT_DOMAINS=2 -D CHT_CAPACITY_KIB=1 cht_pkg.sv cht_tag_arb.sv cht_tag_decide.sv cht_order_tickets.sv cht_mshr_pick.sv cht_mshr_entry.sv cht_mshr.sv cht_mshr_sva.sv cht_mshr_formal.sv --top cht_mshr_formal
 prep -top cht_mshr_formal
 lines: chformal -assert -remove c:* c:*a_unique_line %d
 targets: chformal -assert -remove c:*a_unique_line c:*after_writeback %u
@@ -30,7 +30,7 @@ covers: chformal -assert -remove
 ../rtl/cht_pkg.sv
 ../rtl/cht_tag_arb.sv
 ../rtl/cht_tag_decide.sv
-../rtl/cht_mshr_order.sv
+../rtl/cht_order_tickets.sv
 ../rtl/cht_mshr_pick.sv
 ../rtl/cht_mshr_entry.sv
 ../rtl/cht_mshr.sv

@@ -24,6 +24,7 @@ module cht_mshr_formal
     input index_t     [           R-1:0]           i_set,
     input tag_entry_t [           R-1:0][WAYS-1:0] i_tags,
     input state_row_t [           R-1:0]           i_states,
+    input logic       [           R-1:0][WAYS-1:0] i_hit,
     input logic                                    i_alloc,
     input bank_t                                   i_alloc_bank,
     input way_t                                    i_alloc_way,
@@ -62,23 +63,26 @@ module cht_mshr_formal
   logic                                    replay_is_probe;
   logic                                    replay_issue;
   logic                                    walk_issue;
-  logic                                    issue;
+  logic                                    grant;
   op_t                                     issue_op;
+  logic                                    issue;
   logic                                    rsv_r;
   logic                                    rsv_b;
   logic                                    rsv_wb;
 
-  // pipeline registers up to the compare stage
-  logic                                    t1_valid_r;
-  op_t                                     t1_op_r;
-  logic                                    t2_valid_r;
-  op_t                                     t2_op_r;
-  logic                                    t3_valid_r;
-  op_t                                     t3_op_r;
+  // pipeline registers up to the decide stage
+  logic                                    hash_valid_r;
+  op_t                                     hash_op_r;
+  logic                                    read_valid_r;
+  op_t                                     read_op_r;
+  logic                                    compare_valid_r;
+  op_t                                     compare_op_r;
+  logic                                    decide_valid_r;
+  op_t                                     decide_op_r;
 
-  // compare stage
+  // decide stage
   mshr_view_t                              view;
-  dec_t                                    dec4;
+  dec_t                                    dec_nxt;
   logic                                    tag_we;
   tag_entry_t [      WAYS-1:0]             tag_row;
   logic                                    state_we;
@@ -116,8 +120,8 @@ module cht_mshr_formal
   // Admission holds one global entry per request from issue until a returning decision or the
   // release of its MSHR entry, and issues no request while MSHRS are held. This is what keeps an
   // allocation from finding the file full.
-  assign returned = dec4.valid && (dec4.op == OP_NEW) &&
-      ((dec4.kind == DEC_HIT) || (dec4.kind == DEC_ERR) || (dec4.kind == DEC_MISS_MERGE));
+  assign returned = dec_nxt.valid && (dec_nxt.op == OP_NEW) &&
+      ((dec_nxt.kind == DEC_HIT) || (dec_nxt.kind == DEC_ERR) || (dec_nxt.kind == DEC_MISS_MERGE));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -132,24 +136,34 @@ module cht_mshr_formal
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_new_valid || (admitted_r < QUOTA_BITS'(MSHRS)));
 
-  // Requests and writebacks use four lines and two IDs in two buckets. The file compares lines
-  // and buckets only for equality, so four lines show every way that four entries can share one,
-  // and two buckets show both same-bucket order and independence across buckets.
+  // Requests and writebacks use four lines, and requests two order slots, each with its own ID.
+  // The file compares lines and slots only for equality, so four lines show every way that four
+  // entries can share one, and two slots show both same-ID order and independence across IDs.
   m_new_line :
   assume property (@(posedge i_clk) i_new_req.line[LINE_ADDR_BITS-1:2] == '0);
+  m_new_slot :
+  assume property (@(posedge i_clk) i_new_req.order_slot[ORDER_SLOT_BITS-1:1] == '0);
   m_new_id :
-  assume property (@(posedge i_clk) i_new_req.id[ID_BITS-1:1] == '0);
+  assume property (@(posedge i_clk) i_new_req.id == axi_id_t'(i_new_req.order_slot));
   m_wb_line :
   assume property (@(posedge i_clk) i_wb_set_line[LINE_ADDR_BITS-1:2] == '0);
 
+  // The compare stage finds at most one hit, as its own assertion checks.
+  logic [R*WAYS-1:0] hit_bits;
+
+  assign hit_bits = i_hit;
+
+  m_one_hit :
+  assume property (@(posedge i_clk) (hit_bits & (hit_bits - 1'b1)) == '0);
+
   // The real arbiter, pipeline registers and decision logic are used. The tag and state arrays,
-  // the hashes and the allocator are replaced by free inputs, so any hit, way or victim can
-  // occur at any decision.
+  // the compare, the hashes and the allocator are replaced by free inputs, so any hit, way or
+  // victim can occur at any decision.
   cht_tag_arb u_arb (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_enable         (i_enable),
-      .i_bubble         (t2_valid_r && (t2_op_r.op == OP_FILL)),
+      .i_bubble         (compare_valid_r && (compare_op_r.op == OP_FILL)),
       .i_new_valid      (i_new_valid),
       .i_new_req        (i_new_req),
       .o_new_issue      (new_issue),
@@ -168,8 +182,9 @@ module cht_mshr_formal
       .i_b_free         (i_b_free),
       .i_dq_free        (i_dq_free),
       .i_wb_free        (i_wb_free),
-      .o_issue          (issue),
+      .o_grant          (grant),
       .o_op             (issue_op),
+      .o_issue          (issue),
       .o_rsv_r          (rsv_r),
       .o_rsv_b          (rsv_b),
       .o_rsv_wb         (rsv_wb)
@@ -177,31 +192,35 @@ module cht_mshr_formal
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      t1_valid_r <= 1'b0;
-      t2_valid_r <= 1'b0;
-      t3_valid_r <= 1'b0;
+      hash_valid_r    <= 1'b0;
+      read_valid_r    <= 1'b0;
+      compare_valid_r <= 1'b0;
+      decide_valid_r  <= 1'b0;
     end else begin
-      t1_valid_r <= issue;
-      t2_valid_r <= t1_valid_r;
-      t3_valid_r <= t2_valid_r;
+      hash_valid_r    <= grant;
+      read_valid_r    <= hash_valid_r;
+      compare_valid_r <= read_valid_r;
+      decide_valid_r  <= compare_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    t1_op_r <= issue_op;
-    t2_op_r <= t1_op_r;
-    t3_op_r <= t2_op_r;
+    hash_op_r    <= issue_op;
+    read_op_r    <= hash_op_r;
+    compare_op_r <= read_op_r;
+    decide_op_r  <= compare_op_r;
   end
 
   cht_tag_decide u_decide (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_valid       (t3_valid_r),
-      .i_op          (t3_op_r),
+      .i_valid       (decide_valid_r),
+      .i_op          (decide_op_r),
       .i_epoch       (i_epoch),
       .i_set         (i_set),
       .i_tags        (i_tags),
       .i_states      (i_states),
+      .i_hit         (i_hit),
       .i_view        (view),
       .i_alloc       (i_alloc),
       .i_alloc_bank  (i_alloc_bank),
@@ -209,7 +228,7 @@ module cht_mshr_formal
       .i_victim_valid(i_victim_valid),
       .i_victim_dirty(i_victim_dirty),
       .i_victim      (i_victim),
-      .o_dec         (dec4),
+      .o_dec         (dec_nxt),
       .o_tag_we      (tag_we),
       .o_tag_row     (tag_row),
       .o_state_we    (state_we),
@@ -223,10 +242,12 @@ module cht_mshr_formal
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_walking         (i_walking),
-      .i_t4_valid        (t3_valid_r),
-      .i_t4_op           (t3_op_r),
+      .i_compare_valid   (compare_valid_r),
+      .i_compare_op      (compare_op_r),
+      .i_decide_valid    (decide_valid_r),
+      .i_decide_op       (decide_op_r),
       .o_view            (view),
-      .i_dec4            (dec4),
+      .i_dec_nxt         (dec_nxt),
       .o_fill_valid      (fill_valid),
       .o_fill_op         (fill_op),
       .i_fill_issue      (fill_issue),
@@ -266,7 +287,7 @@ module cht_mshr_formal
 
   // sequences the bounded runs must reach
   c_merge :
-  cover property (@(posedge i_clk) i_rst_n && dec4.valid && (dec4.kind == DEC_MISS_MERGE));
+  cover property (@(posedge i_clk) i_rst_n && dec_nxt.valid && (dec_nxt.kind == DEC_MISS_MERGE));
   c_read :
   cover property (@(posedge i_clk) i_rst_n && arvalid && i_m_arready);
   c_serve_read :

@@ -8,7 +8,7 @@ module cht_mshr_sva
     /* verilator lint_off UNUSEDSIGNAL */
 
     // decisions and pushes
-    input dec_t  i_dec4,
+    input dec_t  i_dec,
     input logic  i_mcmd_valid,
     input mcmd_t i_mcmd,
 
@@ -45,69 +45,71 @@ module cht_mshr_sva
   localparam int unsigned COUNT_BITS = TARGET_BITS + 1;
 
   typedef struct packed {
-    logic    is_write;
-    axi_id_t id;
-    ticket_t ticket;
+    logic        is_write;
+    axi_id_t     id;
+    order_slot_t slot;
+    seq_t        seq;
   } target_t;
 
   // requests accepted by each entry in arrival order, and how many have pushed or left
-  target_t    [     MSHRS-1:0][   TARGETS-1:0] target_r;
-  target_t    [     MSHRS-1:0][   TARGETS-1:0] target_nxt;
-  logic       [     MSHRS-1:0][COUNT_BITS-1:0] count_r;
-  logic       [     MSHRS-1:0][COUNT_BITS-1:0] count_nxt;
-  logic       [     MSHRS-1:0][COUNT_BITS-1:0] served_r;
-  logic       [     MSHRS-1:0][COUNT_BITS-1:0] served_nxt;
+  target_t    [     MSHRS-1:0][    TARGETS-1:0] target_r;
+  target_t    [     MSHRS-1:0][    TARGETS-1:0] target_nxt;
+  logic       [     MSHRS-1:0][ COUNT_BITS-1:0] count_r;
+  logic       [     MSHRS-1:0][ COUNT_BITS-1:0] count_nxt;
+  logic       [     MSHRS-1:0][ COUNT_BITS-1:0] served_r;
+  logic       [     MSHRS-1:0][ COUNT_BITS-1:0] served_nxt;
 
-  // order tickets taken and pushed per direction and bucket
-  ticket_t    [           1:0][   BUCKETS-1:0] taken_r;
-  ticket_t    [           1:0][   BUCKETS-1:0] taken_nxt;
-  ticket_t    [           1:0][   BUCKETS-1:0] pushed_r;
-  ticket_t    [           1:0][   BUCKETS-1:0] pushed_nxt;
+  // order tickets taken and pushed per direction and order slot
+  seq_t       [           1:0][ORDER_SLOTS-1:0] taken_r;
+  seq_t       [           1:0][ORDER_SLOTS-1:0] taken_nxt;
+  seq_t       [           1:0][ORDER_SLOTS-1:0] pushed_r;
+  seq_t       [           1:0][ORDER_SLOTS-1:0] pushed_nxt;
 
   // writebacks without B, reads without data, entries draining their fill buffer slot
-  logic       [WB_ENTRIES-1:0]                 wb_out_r;
-  line_addr_t [WB_ENTRIES-1:0]                 wb_line_r;
-  logic       [     MSHRS-1:0]                 read_out_r;
-  logic       [     MSHRS-1:0]                 drain_r;
-  logic                                        ar_wait_r;
+  logic       [WB_ENTRIES-1:0]                  wb_out_r;
+  line_addr_t [WB_ENTRIES-1:0]                  wb_line_r;
+  logic       [     MSHRS-1:0]                  read_out_r;
+  logic       [     MSHRS-1:0]                  drain_r;
+  logic                                         ar_wait_r;
 
   // decision decode
-  logic                                        decide_new;
-  logic                                        decide_replay;
-  logic                                        push_kind;
-  logic                                        keep_kind;
-  logic                                        merge_kind;
-  target_t                                     incoming;
-  target_t                                     replayed;
-  logic                                        replay_has;
-  target_t                                     moved;
-  logic                                        move_valid;
-  target_t                                     served;
-  logic                                        serve_has;
+  logic                                         decide_new;
+  logic                                         decide_replay;
+  logic                                         push_kind;
+  logic                                         keep_kind;
+  logic                                         merge_kind;
+  target_t                                      incoming;
+  target_t                                      replayed;
+  logic                                         replay_has;
+  target_t                                      moved;
+  logic                                         move_valid;
+  target_t                                      served;
+  logic                                         serve_has;
 
   // checks raised by the update
-  logic                                        alloc_ok;
-  logic                                        merge_ok;
-  logic                                        replay_ok;
-  logic                                        serve_ok;
-  logic                                        pipe_order_ok;
-  logic                                        mshr_order_ok;
+  logic                                         alloc_ok;
+  logic                                         merge_ok;
+  logic                                         replay_ok;
+  logic                                         serve_ok;
+  logic                                         pipe_order_ok;
+  logic                                         mshr_order_ok;
 
-  assign decide_new = i_dec4.valid && (i_dec4.op == OP_NEW);
-  assign decide_replay = i_dec4.valid && (i_dec4.op == OP_REPLAY);
-  assign push_kind = (i_dec4.kind == DEC_HIT) || (i_dec4.kind == DEC_ERR);
-  assign keep_kind = (i_dec4.kind == DEC_MISS_ALLOC) || (i_dec4.kind == DEC_WAIT) ||
-      (i_dec4.kind == DEC_HIT_HOLD) || (i_dec4.kind == DEC_ERR_HOLD);
-  assign merge_kind = i_dec4.kind == DEC_MISS_MERGE;
+  assign decide_new = i_dec.valid && (i_dec.op == OP_NEW);
+  assign decide_replay = i_dec.valid && (i_dec.op == OP_REPLAY);
+  assign push_kind = (i_dec.kind == DEC_HIT) || (i_dec.kind == DEC_ERR);
+  assign keep_kind = (i_dec.kind == DEC_MISS_ALLOC) || (i_dec.kind == DEC_WAIT) ||
+      (i_dec.kind == DEC_HIT_HOLD) || (i_dec.kind == DEC_ERR_HOLD);
+  assign merge_kind = i_dec.kind == DEC_MISS_MERGE;
 
   always_comb begin
-    incoming.is_write = i_dec4.req.is_write;
-    incoming.id       = i_dec4.req.id;
-    incoming.ticket   = taken_r[i_dec4.req.is_write][bucket_of(i_dec4.req.id)];
+    incoming.is_write = i_dec.req.is_write;
+    incoming.id       = i_dec.req.id;
+    incoming.slot     = i_dec.req.order_slot;
+    incoming.seq      = taken_r[i_dec.req.is_write][i_dec.req.order_slot];
   end
 
-  assign replayed = target_r[i_dec4.src_entry][served_r[i_dec4.src_entry][TARGET_BITS-1:0]];
-  assign replay_has = served_r[i_dec4.src_entry] < count_r[i_dec4.src_entry];
+  assign replayed = target_r[i_dec.src_entry][served_r[i_dec.src_entry][TARGET_BITS-1:0]];
+  assign replay_has = served_r[i_dec.src_entry] < count_r[i_dec.src_entry];
   assign served = target_r[i_mcmd.entry][served_r[i_mcmd.entry][TARGET_BITS-1:0]];
   assign serve_has = served_r[i_mcmd.entry] < count_r[i_mcmd.entry];
 
@@ -130,48 +132,49 @@ module cht_mshr_sva
     if (i_mcmd_valid) begin
       serve_ok = serve_has && (served.is_write == i_mcmd.req.is_write) &&
           (served.id == i_mcmd.req.id);
-      mshr_order_ok = served.ticket == pushed_r[i_mcmd.req.is_write][bucket_of(i_mcmd.req.id)];
+      mshr_order_ok = (served.slot == i_mcmd.req.order_slot) &&
+          (served.seq == pushed_r[served.is_write][served.slot]);
       served_nxt[i_mcmd.entry] = served_r[i_mcmd.entry] + 1'b1;
-      pushed_nxt[i_mcmd.req.is_write][bucket_of(i_mcmd.req.id)] =
-          pushed_r[i_mcmd.req.is_write][bucket_of(i_mcmd.req.id)] + 1'b1;
+      pushed_nxt[served.is_write][served.slot] = served.seq + 1'b1;
     end
 
     // new request, takes its ticket at its first decision
     if (decide_new) begin
-      taken_nxt[i_dec4.req.is_write][bucket_of(i_dec4.req.id)] = incoming.ticket + 1'b1;
+      taken_nxt[incoming.is_write][incoming.slot] = incoming.seq + 1'b1;
       if (push_kind) begin
-        pipe_order_ok = incoming.ticket == pushed_r[i_dec4.req.is_write][bucket_of(i_dec4.req.id)];
-        pushed_nxt[i_dec4.req.is_write][bucket_of(i_dec4.req.id)] = incoming.ticket + 1'b1;
+        pipe_order_ok = (i_dec.ticket.slot == incoming.slot) &&
+            (incoming.seq == pushed_r[incoming.is_write][incoming.slot]);
+        pushed_nxt[incoming.is_write][incoming.slot] = incoming.seq + 1'b1;
       end
       move_valid = keep_kind || merge_kind;
     end
 
     // replay of a waiting request, which leaves its entry unless it is kept in place
     if (decide_replay) begin
-      replay_ok = replay_has && (replayed.is_write == i_dec4.req.is_write) &&
-          (replayed.id == i_dec4.req.id);
+      replay_ok = replay_has && (replayed.is_write == i_dec.req.is_write) &&
+          (replayed.id == i_dec.req.id) && (replayed.slot == i_dec.ticket.slot);
       moved = replayed;
       if (push_kind) begin
-        pipe_order_ok = replayed.ticket == pushed_r[i_dec4.req.is_write][bucket_of(i_dec4.req.id)];
-        pushed_nxt[i_dec4.req.is_write][bucket_of(i_dec4.req.id)] = replayed.ticket + 1'b1;
+        pipe_order_ok = replayed.seq == pushed_r[replayed.is_write][replayed.slot];
+        pushed_nxt[replayed.is_write][replayed.slot] = replayed.seq + 1'b1;
       end
-      if (push_kind || merge_kind || (keep_kind && (i_dec4.entry != i_dec4.src_entry))) begin
-        served_nxt[i_dec4.src_entry] = served_nxt[i_dec4.src_entry] + 1'b1;
+      if (push_kind || merge_kind || (keep_kind && (i_dec.entry != i_dec.src_entry))) begin
+        served_nxt[i_dec.src_entry] = served_nxt[i_dec.src_entry] + 1'b1;
         move_valid = merge_kind || keep_kind;
       end
     end
 
     // the request joins its entry
     if (move_valid && keep_kind) begin
-      alloc_ok = served_nxt[i_dec4.entry] == count_nxt[i_dec4.entry];
-      target_nxt[i_dec4.entry][0] = moved;
-      count_nxt[i_dec4.entry] = COUNT_BITS'(1);
-      served_nxt[i_dec4.entry] = '0;
+      alloc_ok = served_nxt[i_dec.entry] == count_nxt[i_dec.entry];
+      target_nxt[i_dec.entry][0] = moved;
+      count_nxt[i_dec.entry] = COUNT_BITS'(1);
+      served_nxt[i_dec.entry] = '0;
     end
     if (move_valid && merge_kind) begin
-      merge_ok = (count_r[i_dec4.entry] != '0) && (count_r[i_dec4.entry] < COUNT_BITS'(TARGETS));
-      target_nxt[i_dec4.entry][count_r[i_dec4.entry][TARGET_BITS-1:0]] = moved;
-      count_nxt[i_dec4.entry] = count_r[i_dec4.entry] + 1'b1;
+      merge_ok = (count_r[i_dec.entry] != '0) && (count_r[i_dec.entry] < COUNT_BITS'(TARGETS));
+      target_nxt[i_dec.entry][count_r[i_dec.entry][TARGET_BITS-1:0]] = moved;
+      count_nxt[i_dec.entry] = count_r[i_dec.entry] + 1'b1;
     end
   end
 
@@ -214,8 +217,8 @@ module cht_mshr_sva
       if (i_fill_done_valid) begin
         read_out_r[i_fill_done_entry] <= 1'b0;
       end
-      if (i_dec4.valid && ((i_dec4.kind == DEC_FILL) || (i_dec4.kind == DEC_FILL_BYPASS))) begin
-        drain_r[i_dec4.src_entry] <= 1'b1;
+      if (i_dec.valid && ((i_dec.kind == DEC_FILL) || (i_dec.kind == DEC_FILL_BYPASS))) begin
+        drain_r[i_dec.src_entry] <= 1'b1;
       end
       if (i_mcmd_valid && i_mcmd.last) begin
         drain_r[i_mcmd.entry] <= 1'b1;
@@ -279,7 +282,7 @@ module cht_mshr_sva
         !i_free[e] || (served_r[e] == count_r[e]));
   end
 
-  // responses of one direction and bucket push in decision order
+  // responses of one direction and order slot push in decision order
   a_pipe_push_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pipe_order_ok);
   a_mshr_push_order :
@@ -314,7 +317,7 @@ endmodule
 bind cht_mshr cht_mshr_sva u_mshr_sva (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
-    .i_dec4            (i_dec4),
+    .i_dec             (i_dec_nxt),
     .i_mcmd_valid      (o_mcmd_valid),
     .i_mcmd            (o_mcmd),
     .i_arvalid         (o_m_arvalid),
