@@ -15,6 +15,7 @@ module cht_up_admit_formal
     input logic                                             i_issue,
     input dec_t                                             i_dec,
     input logic                                             i_release_valid,
+    input logic                                             i_release_error,
     input owner_t                                           i_release_domain
 );
 
@@ -50,6 +51,7 @@ module cht_up_admit_formal
       .i_issue         (i_issue),
       .i_dec           (i_dec),
       .i_release_valid (i_release_valid),
+      .i_release_error (i_release_error),
       .i_release_domain(i_release_domain)
   );
 
