@@ -12,7 +12,7 @@ RTL_F := rtl/cht_llc.f
 JOBS ?= 4
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-format test coverage elab model synth gls pnr mutants clean
+.PHONY: all lint lint-format test coverage elab model synth gls pnr mutants formal clean
 all: lint elab test
 
 lint: lint-format $(addprefix lint-,$(CONFIGS))
@@ -50,6 +50,9 @@ pnr:
 
 mutants:
 	dv/mutants/run_mutants.sh
+
+formal:
+	formal/run.sh
 
 clean:
 	rm -rf $(BUILD)
