@@ -19,12 +19,13 @@ Message model
 
 The message model holds two lines that map to one set of one way in both epochs, so every fill evicts and an old-epoch line
 shares the way with the new epoch. Upstream requests are reads, partial-line writes and full-line writes from two domains.
-Domain 0 may allocate and domain 1 has an empty way mask, so its FILLs do not allocate. All reads share one order bucket and
-all writes share another, which is the case of one ID or of two IDs with equal low bits. Each domain has an ingress queue,
-and the upstream port refuses a request while its bucket has a request queued for the other domain.
+Domain 0 may allocate and domain 1 has an empty way mask, so its FILLs do not allocate. All reads share one order ID and all
+writes share another. The model was written when responses were ordered by buckets of ``ID[3:0]``, and its one bucket
+per direction now stands for one ID. Each domain has an ingress queue, and the upstream port refuses a request while its
+ID has a request queued for the other domain.
 
 The MSHR file has entries in the states PROBE, MISS, READY, FILLQ, FILLING, WAIT, HELD and DRAIN with target lists, the
-per-bucket issue and done counters, WAIT chains with predecessor and line tail, the global entry count, and the fill buffer
+per-ID issue and done counters, WAIT chains with predecessor and line tail, the global entry count, and the fill buffer
 with its dirty and error bits. The decision that evicts a dirty line (FILL, FILL_BYPASS or WALK) puts it into a writeback
 entry and announces its line (``wb_set``) in the same step, so every later decision sees the writeback. The writeback
 buffer sends AW only behind older writebacks of the same line and takes B responses in any order. Memory answers reads in
@@ -119,7 +120,7 @@ ownership               A line is valid in the way (either epoch) or held with d
 data                    The value of a line is a counter of the writes ordered before it, and the order is
                         the decision order. Every read response carries that value, every partial write merges
                         into it, and once everything is idle the cache or memory holds the last write.
-order                   Within a bucket, responses leave in AXI request order and in ticket order.
+order                   Within an ID, responses leave in AXI request order and in ticket order.
 downstream              No memory read of a line is issued while a writeback of that line is in flight, and
                         no writeback of a line starts while a read of it is outstanding.
 pipeline                The compare and decide stages see every tag and state write of every op ahead of them,
@@ -224,8 +225,8 @@ others settle what the Microarchitecture document leaves open.
 #. The FILL of an entry uses the domain of its target 0.
 #. A REPLAY in flight leaves its entry in WAIT without a predecessor, so a WAIT entry behind it keeps waiting until the
    replay decides.
-#. A due pipeline push commits its bucket's done counter at the end of the decide cycle, and an MSHR push at the end of
-   the cycle its command is queued. A same-bucket hit one cycle behind a due hit is therefore due as well.
+#. A due pipeline push commits its ID's done counter at the end of the decide cycle, and an MSHR push at the end of
+   the cycle its command is queued. A same-ID hit one cycle behind a due hit is therefore due as well.
 #. A FILL whose victim is clean, or that bypasses a clean line, releases its writeback reservation at its decision.
    The RTL releases it in the stage after the decision and its free count follows a cycle later, so the models free entries up to two cycles
    early. This affects only progress and throughput.

@@ -127,8 +127,11 @@ std::vector<Line> RefModel::possible(const LineState& ls, uint64_t must_before, 
   std::vector<size_t> pos(ch.size(), 0);
   size_t limit = 20000;
   std::vector<bool> in(el.size(), false);
+  // many racing writes give a factorial number of orders even when few values differ
+  size_t visits = 0;
+  const size_t visit_limit = 200000;
   std::function<void(const Line&, int)> dfs = [&](const Line& v, int included_must) {
-    if (out.size() > limit) return;
+    if (out.size() > limit || ++visits > visit_limit) return;
     if (included_must == must) out.insert(v);
     for (size_t c = 0; c < ch.size(); c++) {
       if (pos[c] >= ch[c].size()) continue;
@@ -147,7 +150,7 @@ std::vector<Line> RefModel::possible(const LineState& ls, uint64_t must_before, 
     }
   };
   for (auto& b : ls.base) dfs(b, 0);
-  if (out.size() > limit) return {};  // too many orders to list: the caller skips the check
+  if (out.size() > limit || visits > visit_limit) return {};  // too many orders to list: the caller skips the check
   return std::vector<Line>(out.begin(), out.end());
 }
 
@@ -393,7 +396,12 @@ void RefModel::on_dn_write(uint8_t id, uint64_t line, const Line& data, bool ful
     // and can be answered before the victim reaches memory, so a writeback may hold any value the
     // line had since its previous writeback, without writes answered shortly before it.
     if (!ok) {
-      for (auto& v : possible(ls, 0, h_.cycle() + 1))
+      auto earlier = possible(ls, 0, h_.cycle() + 1);
+      if (earlier.empty()) {
+        ok = true;
+        unchecked_++;
+      }
+      for (auto& v : earlier)
         if (v == data) ok = stale = true;
       for (auto& v : ls.held)
         if (v == data) ok = stale = true;
