@@ -27,6 +27,47 @@ inline std::string fmt(const char* f, ...) {
 
 inline int scaled(const TestContext& ctx, int n) { return std::max(1, int(n * ctx.scale)); }
 
+// a stall watchdog for the directed order tests
+inline HarnessOptions watchdog() {
+  HarnessOptions o;
+  o.stall_limit = 20000;
+  o.max_cycles = 3'000'000;
+  return o;
+}
+
+// completions of chosen requests, in the order they completed
+struct Completions {
+  std::map<uint64_t, Txn> done;
+  std::vector<uint64_t> order;
+  TxnCallback cb() {
+    return [this](const Txn& t) {
+      done[t.serial] = t;
+      order.push_back(t.serial);
+    };
+  }
+  bool finished(uint64_t s) const { return done.count(s) != 0; }
+  const Txn& at(uint64_t s) const { return done.at(s); }
+  int pos(uint64_t s) const {
+    for (size_t i = 0; i < order.size(); i++)
+      if (order[i] == s) return int(i);
+    return -1;
+  }
+};
+
+// requests of one direction and ID, given in issue order, complete in that order
+inline void check_order(Harness& h, const Completions& c, const std::vector<uint64_t>& serials, const std::string& what) {
+  for (size_t i = 0; i < serials.size(); i++) {
+    if (!c.finished(serials[i])) {
+      h.fail(fmt("%s: request %zu of %zu never completed", what.c_str(), i + 1, serials.size()));
+      return;
+    }
+    if (i && c.pos(serials[i]) < c.pos(serials[i - 1])) {
+      h.fail(fmt("%s: request %zu completed ahead of request %zu of the same ID", what.c_str(), i + 1, i));
+      return;
+    }
+  }
+}
+
 // copies stderr and keeps the first ERROR line for the verdict
 struct ErrorTap {
   FILE* saved = nullptr;
@@ -114,6 +155,22 @@ inline void partial_write(Bench& b, Requester& r, uint64_t line, uint8_t id, uin
   uint32_t s1 = uint32_t(b.h.rng()) & uint32_t(b.h.rng());
   r.issue_write(line << 6, id, dom, {b.random_beat(), b.random_beat()}, {s0 | 1u, s1}, 1, 5, BURST_INCR, false,
                 std::move(cb));
+}
+
+// both halves partial, so the write never covers the line
+inline uint64_t partial_line_write(Bench& b, Requester& r, uint64_t line, uint8_t id, uint8_t domain, TxnCallback cb) {
+  uint32_t s0 = uint32_t(b.h.rng()) & uint32_t(b.h.rng());
+  uint32_t s1 = uint32_t(b.h.rng()) & uint32_t(b.h.rng());
+  return r.issue_write(line << 6, id, domain, {b.random_beat(), b.random_beat()}, {s0 | 1u, s1 & ~1u}, 1, 5,
+                       BURST_INCR, false, std::move(cb));
+}
+
+inline void set_quotas(Harness& h, const std::map<int, uint32_t>& quota) {
+  for (int d = 0; d < h.cfg.domains; d++)
+    if (!quota.count(d) && h.apb_write(reg::dom(d, reg::MSHR_QUOTA), 0)) h.fail("MSHR_QUOTA write of 0 refused");
+  for (auto& q : quota)
+    if (h.apb_write(reg::dom(q.first, reg::MSHR_QUOTA), q.second))
+      h.fail(fmt("MSHR_QUOTA[%d] write of %u refused", q.first, q.second));
 }
 
 inline bool idle(Harness& h) {

@@ -15,46 +15,6 @@ namespace {
 constexpr uint64_t HIT_LATENCY_LIMIT = 9;
 constexpr int INGRESS_DEPTH = 4;
 
-HarnessOptions watchdog() {
-  HarnessOptions o;
-  o.stall_limit = 20000;
-  o.max_cycles = 3'000'000;
-  return o;
-}
-
-// completions of chosen requests, in the order they completed
-struct Completions {
-  std::map<uint64_t, Txn> done;
-  std::vector<uint64_t> order;
-  TxnCallback cb() {
-    return [this](const Txn& t) {
-      done[t.serial] = t;
-      order.push_back(t.serial);
-    };
-  }
-  bool finished(uint64_t s) const { return done.count(s) != 0; }
-  const Txn& at(uint64_t s) const { return done.at(s); }
-  int pos(uint64_t s) const {
-    for (size_t i = 0; i < order.size(); i++)
-      if (order[i] == s) return int(i);
-    return -1;
-  }
-};
-
-// requests of one direction and ID, given in issue order, complete in that order
-void check_order(Harness& h, const Completions& c, const std::vector<uint64_t>& serials, const std::string& what) {
-  for (size_t i = 0; i < serials.size(); i++) {
-    if (!c.finished(serials[i])) {
-      h.fail(fmt("%s: request %zu of %zu never completed", what.c_str(), i + 1, serials.size()));
-      return;
-    }
-    if (i && c.pos(serials[i]) < c.pos(serials[i - 1])) {
-      h.fail(fmt("%s: request %zu completed ahead of request %zu of the same ID", what.c_str(), i + 1, i));
-      return;
-    }
-  }
-}
-
 // downstream read requests per line (cycle of the latest AR)
 struct MemoryReads : Observer {
   Harness& h;
@@ -69,21 +29,6 @@ bool wait_ar(Harness& h, const MemoryReads& reads, uint64_t line, uint64_t limit
 }
 
 // every other domain's quota to zero first, so the sum stays within MSHRS
-void set_quotas(Harness& h, const std::map<int, uint32_t>& quota) {
-  for (int d = 0; d < h.cfg.domains; d++)
-    if (!quota.count(d) && h.apb_write(reg::dom(d, reg::MSHR_QUOTA), 0)) h.fail("MSHR_QUOTA write of 0 refused");
-  for (auto& q : quota)
-    if (h.apb_write(reg::dom(q.first, reg::MSHR_QUOTA), q.second))
-      h.fail(fmt("MSHR_QUOTA[%d] write of %u refused", q.first, q.second));
-}
-
-uint64_t partial(Bench& b, Requester& r, uint64_t line, uint8_t id, uint8_t domain, TxnCallback cb) {
-  uint32_t s0 = uint32_t(b.h.rng()) & uint32_t(b.h.rng());
-  uint32_t s1 = uint32_t(b.h.rng()) & uint32_t(b.h.rng());
-  return r.issue_write(line << 6, id, domain, {b.random_beat(), b.random_beat()}, {s0 | 1u, s1 & ~1u}, 1, 5,
-                       BURST_INCR, false, std::move(cb));
-}
-
 std::vector<uint64_t> warm(Harness& h, Requester& r, uint64_t base, int n) {
   std::vector<uint64_t> lines;
   for (int i = 0; i < n; i++) lines.push_back(base + uint64_t(i) * 0x3D);
@@ -135,7 +80,7 @@ CHT_TEST(full_id_order_domains) {
       Completions c;
       std::vector<uint64_t> same_id;
       auto request = [&](int d, uint64_t line) {
-        return writes ? partial(b, *rq[size_t(d)], line, id, uint8_t(d), c.cb())
+        return writes ? partial_line_write(b, *rq[size_t(d)], line, id, uint8_t(d), c.cb())
                       : rq[size_t(d)]->read_line(line, id, uint8_t(d), c.cb());
       };
       if (no_token) {
@@ -258,7 +203,7 @@ CHT_TEST(id_partition_full_holds_domain) {
 
       uint64_t fifth = r0.read_line(hot0[size_t(k) % 16], fresh_id(), 0, c.cb());
       h.tick(4);
-      uint64_t write = partial(b, r0, hot0[size_t(k + 7) % 16], fresh_id(), 0, c.cb());
+      uint64_t write = partial_line_write(b, r0, hot0[size_t(k + 7) % 16], fresh_id(), 0, c.cb());
       std::vector<uint64_t> others;
       for (int i = 0; i < 6; i++) {
         h.tick(int(h.rand_range(1, 6)));
@@ -449,7 +394,7 @@ CHT_TEST(error_domain_outside_tokens) {
       };
       uint64_t x = next++;
       h.dram.set_read_latency(x, 300);
-      same_id.push_back(writes ? partial(b, r0, x, id, 0, c.cb()) : r0.read_line(x, id, 0, c.cb()));
+      same_id.push_back(writes ? partial_line_write(b, r0, x, id, 0, c.cb()) : r0.read_line(x, id, 0, c.cb()));
       legal++;
       if (!wait_ar(h, reads, x)) h.fail(fmt("round %d: the miss never read memory", k));
       for (int i = 0; i < 4; i++) same_id.push_back(error(i));
@@ -463,7 +408,7 @@ CHT_TEST(error_domain_outside_tokens) {
                      k, d, in_use, want));
       }
       uint64_t hit_line = hot[size_t(k + 5) % hot.size()];
-      same_id.push_back(writes ? partial(b, r0, hit_line, id, 0, c.cb()) : r0.read_line(hit_line, id, 0, c.cb()));
+      same_id.push_back(writes ? partial_line_write(b, r0, hit_line, id, 0, c.cb()) : r0.read_line(hit_line, id, 0, c.cb()));
       legal++;
       for (int i = 4; i < 6; i++) same_id.push_back(error(i));
       if (!h.drain(100000)) h.fail(fmt("round %d: requests did not complete", k));
@@ -521,7 +466,7 @@ CHT_TEST(error_allowance_other_ids) {
       uint64_t x = next++;
       h.dram.set_read_latency(x, 400);
       std::vector<uint64_t> same_id;
-      same_id.push_back(writes ? partial(b, r0, x, id, 0, c.cb()) : r0.read_line(x, id, 0, c.cb()));
+      same_id.push_back(writes ? partial_line_write(b, r0, x, id, 0, c.cb()) : r0.read_line(x, id, 0, c.cb()));
       if (!wait_ar(h, reads, x)) h.fail(fmt("round %d: the miss never read memory", k));
       for (int i = 0; i < 2; i++) {
         uint8_t domain = illegal_burst ? 0 : bad_domain(h, k + i);
@@ -539,7 +484,7 @@ CHT_TEST(error_allowance_other_ids) {
       for (int i = 0; i < 8; i++) {
         uint8_t other = uint8_t((id & 0xF0) | ((id + 1 + i % 15) & 0x0F)) ^ uint8_t(i << 4);
         uint64_t l = hot[size_t(k + i) % hot.size()];
-        others.push_back(writes && i % 2 ? partial(b, r1, l, other, 1, c.cb()) : r1.read_line(l, other, 1, c.cb()));
+        others.push_back(writes && i % 2 ? partial_line_write(b, r1, l, other, 1, c.cb()) : r1.read_line(l, other, 1, c.cb()));
         h.tick(2);
       }
       if (!h.drain(100000)) h.fail(fmt("round %d: requests did not complete", k));

@@ -11,46 +11,6 @@ using namespace cht;
 
 namespace {
 
-HarnessOptions watchdog() {
-  HarnessOptions o;
-  o.stall_limit = 20000;
-  o.max_cycles = 3'000'000;
-  return o;
-}
-
-// completions of chosen requests, in the order they completed
-struct Completions {
-  std::map<uint64_t, Txn> done;
-  std::vector<uint64_t> order;
-  TxnCallback cb() {
-    return [this](const Txn& t) {
-      done[t.serial] = t;
-      order.push_back(t.serial);
-    };
-  }
-  bool finished(uint64_t s) const { return done.count(s) != 0; }
-  const Txn& at(uint64_t s) const { return done.at(s); }
-  int pos(uint64_t s) const {
-    for (size_t i = 0; i < order.size(); i++)
-      if (order[i] == s) return int(i);
-    return -1;
-  }
-};
-
-// requests of one direction and ID, given in issue order, complete in that order
-void check_order(Harness& h, const Completions& c, const std::vector<uint64_t>& serials, const std::string& what) {
-  for (size_t i = 0; i < serials.size(); i++) {
-    if (!c.finished(serials[i])) {
-      h.fail(fmt("%s: request %zu of %zu never completed", what.c_str(), i + 1, serials.size()));
-      return;
-    }
-    if (i && c.pos(serials[i]) < c.pos(serials[i - 1])) {
-      h.fail(fmt("%s: request %zu completed ahead of request %zu of the same ID", what.c_str(), i + 1, i));
-      return;
-    }
-  }
-}
-
 // actions run by a per-cycle hook; an action due at cycle c drives the channels in cycle c
 struct Schedule {
   Harness& h;
@@ -90,21 +50,6 @@ struct FillTimes : Observer {
 };
 
 // every other domain's quota to zero first, so the sum stays within MSHRS
-void set_quotas(Harness& h, const std::map<int, uint32_t>& quota) {
-  for (int d = 0; d < h.cfg.domains; d++)
-    if (!quota.count(d) && h.apb_write(reg::dom(d, reg::MSHR_QUOTA), 0)) h.fail("MSHR_QUOTA write of 0 refused");
-  for (auto& q : quota)
-    if (h.apb_write(reg::dom(q.first, reg::MSHR_QUOTA), q.second))
-      h.fail(fmt("MSHR_QUOTA[%d] write of %u refused", q.first, q.second));
-}
-
-uint64_t partial(Bench& b, Requester& r, uint64_t line, uint8_t id, uint8_t domain, TxnCallback cb) {
-  uint32_t s0 = uint32_t(b.h.rng()) & uint32_t(b.h.rng());
-  uint32_t s1 = uint32_t(b.h.rng()) & uint32_t(b.h.rng());
-  return r.issue_write(line << 6, id, domain, {b.random_beat(), b.random_beat()}, {s0 | 1u, s1 & ~1u}, 1, 5,
-                       BURST_INCR, false, std::move(cb));
-}
-
 // every scheduled action has run and the traffic has drained
 bool settle(Harness& h, const Schedule& sched, uint64_t limit) {
   if (!h.run_until([&] { return sched.due.empty(); }, limit)) return false;
@@ -177,7 +122,7 @@ CHT_TEST(same_id_hit_held_behind_miss) {
       uint64_t x = next++;
       h.dram.set_read_latency(x, 400);
       std::vector<uint64_t> same_id;
-      same_id.push_back(writes ? partial(b, r0, x, id, 0, c.cb()) : r0.read_line(x, id, 0, c.cb()));
+      same_id.push_back(writes ? partial_line_write(b, r0, x, id, 0, c.cb()) : r0.read_line(x, id, 0, c.cb()));
       if (!wait_ar(h, fills, x)) h.fail(fmt("round %d: the miss never read memory", k));
       miss_arids.insert(fills.arid[x]);
       h.run_until([&] {
@@ -188,14 +133,14 @@ CHT_TEST(same_id_hit_held_behind_miss) {
 
       // the hit, and in some rounds a second miss and hit behind it
       uint64_t hit_line = hot[size_t(k) % hot.size()];
-      uint64_t hit = writes ? partial(b, r0, hit_line, id, 0, c.cb()) : r0.read_line(hit_line, id, 0, c.cb());
+      uint64_t hit = writes ? partial_line_write(b, r0, hit_line, id, 0, c.cb()) : r0.read_line(hit_line, id, 0, c.cb());
       same_id.push_back(hit);
       if (k % 3 == 1) {
         uint64_t y = next++;
         h.dram.set_read_latency(y, 100);
-        same_id.push_back(writes ? partial(b, r0, y, id, 0, c.cb()) : r0.read_line(y, id, 0, c.cb()));
+        same_id.push_back(writes ? partial_line_write(b, r0, y, id, 0, c.cb()) : r0.read_line(y, id, 0, c.cb()));
         uint64_t l2 = hot[size_t(k + 5) % hot.size()];
-        same_id.push_back(writes ? partial(b, r0, l2, id, 0, c.cb()) : r0.read_line(l2, id, 0, c.cb()));
+        same_id.push_back(writes ? partial_line_write(b, r0, l2, id, 0, c.cb()) : r0.read_line(l2, id, 0, c.cb()));
       }
       if (!h.drain(100000)) h.fail(fmt("round %d: the same-ID requests did not complete", k));
       if (writes) write_rounds++;
@@ -244,14 +189,14 @@ CHT_TEST(partial_write_around_fill) {
         uint64_t x = owned ? conflict_line(b, owned, next) : next++;
         h.dram.set_read_latency(x, latency);
         Completions c;
-        uint64_t first = variant == 0 ? r0.read_line(x, 1, 0, c.cb()) : partial(b, r0, x, 1, 0, c.cb());
+        uint64_t first = variant == 0 ? r0.read_line(x, 1, 0, c.cb()) : partial_line_write(b, r0, x, 1, 0, c.cb());
         if (!wait_ar(h, fills, x)) h.fail(fmt("offset %d: line never read from memory", offset));
 
         // the last data beat leaves memory latency + 1 cycles after the AR
         uint64_t last = fills.ar[x] + uint64_t(latency) + 1;
         uint64_t w1 = 0, w2 = 0, rd = 0;
-        sched.at(last, offset, [&] { w1 = partial(b, r0, x, 2, 0, c.cb()); });
-        sched.at(last, offset + 1, [&] { w2 = partial(b, r0, x, 3, 0, c.cb()); });
+        sched.at(last, offset, [&] { w1 = partial_line_write(b, r0, x, 2, 0, c.cb()); });
+        sched.at(last, offset + 1, [&] { w2 = partial_line_write(b, r0, x, 3, 0, c.cb()); });
         sched.at(last, offset + 2, [&] { rd = r0.read_line(x, 4, 0, c.cb()); });
         if (!settle(h, sched, 50000)) h.fail(fmt("offset %d: requests to the line did not complete", offset));
         rounds++;
