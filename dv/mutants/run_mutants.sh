@@ -214,8 +214,9 @@ for row in "${order[@]}"; do
 done
 wait
 
-# results and summary, at most two survivors may be waived
+# results and summary, at most two survivors may be waived; a survivor proved equivalent is not a waiver
 waivers=$root/dv/mutants/waivers.tsv
+proved=$root/dv/mutants/proved.tsv
 [ "$(grep -vc '^#' "$waivers")" -le 2 ] || { echo "more than two waivers in $waivers" >&2; exit 2; }
 declare -A count=()
 {
@@ -232,13 +233,15 @@ for row in "${selected[@]}"; do
   # a waived survivor keeps its status word with the waiver's reason
   if [ "$status" = SURVIVED ] && waiver=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$waivers") && [ -n "$waiver" ]; then
     status=WAIVED detail=$waiver
+  elif [ "$status" = SURVIVED ] && proof=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$proved") && [ -n "$proof" ]; then
+    status=EQUIVALENT detail=$proof
   fi
   printf '%s\t%s\t%s\n' "$id" "$status" "$seconds" >>"$results"
   count[$status]=$((${count[$status]:-0} + 1))
   printf '%-4s %-9s %5ss  %-10s %s:%s  %s\n' "$id" "$status" "$seconds" "$test" "$file" "$line" "${detail:-}"
 done
 echo "mutants ${#selected[@]}, wall time $((SECONDS - begin)) s"
-for status in KILLED SURVIVED WAIVED NOBUILD TIMEOUT LINE_GONE ERROR; do
+for status in KILLED SURVIVED WAIVED EQUIVALENT NOBUILD TIMEOUT LINE_GONE ERROR; do
   [ -n "${count[$status]:-}" ] && echo "  $status ${count[$status]}"
 done
 [ -n "${count[NOBUILD]:-}${count[LINE_GONE]:-}" ] && echo "rows that do not build or whose line is gone need review in mutants.tsv"
