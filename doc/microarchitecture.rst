@@ -559,7 +559,7 @@ synthesis. The other ports carry a budget, because the unit on the far side is n
 units is given half the period on each side, the wire between them included. For hold, every unit must keep its outputs
 stable for 50 ps after the clock edge and may rely on its inputs for as long.
 
-============================== ================= ================= ================= ===========
+============================== ================= ================= ================= ==================
 Ports                          Input, maximum    Input, minimum    Output, maximum   Output, minimum
 ============================== ================= ================= ================= ==================
 slice (AXI4, APB3, TRNG, IRQ)  625 ps            104 ps            625 ps            104 ps

@@ -81,5 +81,9 @@ formal                              about 340 s      measured (``make formal``, 
 mutants, 30 rows and control        about 4,000 s    recorded times of the previous full run
 =================================== ================ ===============================================
 
-Without the unit benches, the total is about 7,900 s, which is about 65 minutes on 2 cores and about
-25 minutes on 8.
+These figures were taken with the harness built with coverage, before CI dropped it. Without the unit benches, the
+total is about 7,900 s, which is about 65 minutes on 2 cores and about 25 minutes on 8.
+
+On this revision, ``.ci/run`` in a clean clone on 8 cores, with another mutant run beside it, took 22 minutes from its
+start to the end of ``make test`` and 5 minutes for ``make formal``. Its ``make mutants`` step was stopped, and the
+mutants were run on their own with ``make mutants`` (18 minutes on 8 cores). The whole run was not timed end to end.
