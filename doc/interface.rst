@@ -127,7 +127,8 @@ request and has used less than its weight. When it has no ready request the turn
 one. When a domain has a ready request but a shared resource holds it back, it keeps its turn, and the slot goes to the
 next domain whose request can be admitted without ending that turn. A slot is never left idle while any request can be
 admitted. Among domains that always have a ready request, admissions over any 16 rounds or more split in proportion to
-their weights within 10%. ``MSHR_IN_USE`` counts an admission one cycle after it.
+their weights within 10%. ``MSHR_IN_USE`` counts an admission one cycle after it, and a read returns the count of the cycle before its access
+phase.
 
 Erroneous requests use no MSHR token and never change any domain's ``MSHR_IN_USE``, ``OCCUPANCY``, ``HIT_COUNT`` or
 ``MISS_COUNT``. At most ``ERR_ALLOWANCE`` (2) of them are admitted with their responses not yet in the R or B queue,
@@ -316,4 +317,5 @@ salts cannot be read.
 Per-domain registers exist for ``d < DOMAINS``. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
 Configuration written under traffic applies to requests decided after the write. Lowering a quota below the entries in
 use blocks that domain's admission until enough complete. A request counts once in HIT_COUNT or MISS_COUNT, at its first
-lookup. Erroneous requests count in neither. The C header ``sw/cht_llc_regs.h`` gives these offsets and fields.
+lookup. Erroneous requests count in neither. OCCUPANCY and MSHR_IN_USE read the value of the cycle before the access
+phase. The C header ``sw/cht_llc_regs.h`` gives these offsets and fields.

@@ -84,6 +84,8 @@ module cht_apb_regs
   logic          [         IRQ_BITS-1:0]                  irq_enable_r;
   line_addr_t                                             wb_err_line_r;
   logic                                                   rekey_start_r;
+  logic          [          DOMAINS-1:0][   OCC_BITS-1:0] occupancy_r;
+  logic          [          DOMAINS-1:0][ QUOTA_BITS-1:0] in_use_r;
 
   // access decode
   logic                                                   access;
@@ -130,6 +132,18 @@ module cht_apb_regs
     endcase
   end
 
+  // Counts kept by other units are sampled before the read multiplexer, so the path from
+  // their counters to PRDATA stays inside this unit. A read returns the value one cycle old.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occupancy_r <= '0;
+      in_use_r    <= '0;
+    end else begin
+      occupancy_r <= i_occupancy;
+      in_use_r    <= i_in_use;
+    end
+  end
+
   // domain page, one field of each domain first, then the domain
   logic   [  DOMAINS-1:0][WORD_BITS-1:0] field_data;
   logic   [  DOMAINS-1:0]                domain_select;
@@ -145,10 +159,10 @@ module cht_apb_regs
         FIELD_OCC_CAP:    field_data[d] = WORD_BITS'(occ_cap_r[d]);
         FIELD_QUOTA:      field_data[d] = WORD_BITS'(quota_r[d]);
         FIELD_WEIGHT:     field_data[d] = WORD_BITS'(weight_r[d]);
-        FIELD_OCCUPANCY:  field_data[d] = WORD_BITS'(i_occupancy[d]);
+        FIELD_OCCUPANCY:  field_data[d] = WORD_BITS'(occupancy_r[d]);
         FIELD_HIT_COUNT:  field_data[d] = hit_r[d];
         FIELD_MISS_COUNT: field_data[d] = miss_r[d];
-        FIELD_IN_USE:     field_data[d] = WORD_BITS'(i_in_use[d]);
+        FIELD_IN_USE:     field_data[d] = WORD_BITS'(in_use_r[d]);
         default:          field_data[d] = '0;
       endcase
     end
