@@ -625,6 +625,11 @@ cht_up_order  a_join_owner           admission joins only an entry of its ID tha
 cht_up_order  a_lookup               the lookup joins exactly when an entry keeps the ID, and names that entry
 cht_up_order  a_one_entry_per_id     no two held entries share an ID
 cht_up_order  a_partition            a partition offers a free entry of its own exactly when it has one
+cht_tag_arb   a_fill_progress,       a FILL, REPLAY or NEW op that is ready issues within two consecutive ready
+              a_replay_progress,     cycles
+              a_new_progress
+cht_tag_arb   a_walk_progress        a WALK that is ready issues within WALK_STARVE_SLOTS + 1 consecutive ready
+                                     cycles
 ============= ====================== ============================================================================
 
 The MSHR checker follows requests by their decisions and pushes alone. It keeps a copy of every entry's requests in
@@ -637,6 +642,13 @@ The order table checker counts the requests admitted to each entry and not yet p
 ports alone. An entry is freed only when that count reaches zero, so no admitted request is still undecided and every
 ticket taken for the slot is done. The MSHR push reaches the table a cycle late, and the checker adds it back when it
 compares counts.
+
+The arbiter checker defines an op as ready in a cycle when the pipeline is enabled without a bubble, every credit it
+needs has room for two reservations (one may still be in flight), and no op of higher priority asks: FILL before
+REPLAY and PROBE_OLD, those before NEW. A WALK is ready when it has a writeback credit. Only a starved WALK can go
+ahead of a ready op, and the starvation counter then restarts, so a FILL, REPLAY or NEW op waits at most one ready
+cycle. Together with the picker bound, this gives the progress of every op once its resources are free, because the
+MSHR file raises a bounded number of FILL and REPLAY requests per entry.
 
 The writeback hazard is split at the interface between the two units. The writeback buffer's checker proves that the
 set and clear events and the line table describe the outstanding writebacks exactly. The MSHR checker assumes this and
@@ -686,6 +698,9 @@ cht_mshr.covers     c_merge, c_read, c_serve_read,          smtbmc yices cover, 
 cht_dp_wb_buf       all five                                abc bmc3     BMC, 13     pass   47
 cht_up_admit        all four                                abc pdr      unbounded   pass   8
 cht_mshr_pick       both, COUNT 4                           abc pdr      unbounded   pass   1
+cht_tag_arb.prove   the four progress properties            abc pdr      unbounded   pass   1
+cht_tag_arb.covers  c_fill_passed, c_new_passed,            smtbmc yices cover, 24   pass   3
+                    c_walk_passed
 cht_up_order.checks all eight                               abc bmc3     BMC, 12     pass   141
 cht_up_order.covers c_join, c_partition_full, c_reuse       smtbmc yices cover, 12   pass   2
 m20                 equivalence of ``cht_dp_cmdq``          eqy, sat     --          pass   84
@@ -713,7 +728,8 @@ a_aw_line_order (the buffer's same-line hold removed), a_tokens_conserved, a_quo
 pipeline, a_pipe_push_order fails when the view reports every op due, a_lookup when the lookup joins an entry freed at
 the same edge, and a_partition when the error partition offers ORDER_IDS entries. The earlier faults were not planted
 again on this pipeline. The picker
-bound fails when it is tightened by one. No proof covers the progress of the tag pipeline arbiter.
+bound fails when it is tightened by one. The arbiter's covers reach each progress bound, so none of those bounds
+holds when tightened by one.
 
 Signals
 ~~~~~~~
