@@ -3,7 +3,6 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstring>
-#include <functional>
 
 namespace cht {
 
@@ -108,50 +107,127 @@ Line RefModel::value(uint64_t line) {
   return ls.base.front();
 }
 
-// Every value the line can hold for an observer: each base value with a set of pending
-// writes applied, the set closed under per-ID arrival order, holding every write whose
-// B arrived before must_before and none accepted at or after exclude_from.
-std::vector<Line> RefModel::possible(const LineState& ls, uint64_t must_before, uint64_t exclude_from) const {
+// Write j follows every write in before[j] in each order the line may take: an earlier write of
+// its own ID, and any write whose B came before j was accepted. Writes are kept in AW order, so
+// only earlier positions can precede.
+std::vector<WriteSet> RefModel::performed_before(const std::vector<const PendingWrite*>& writes) const {
+  size_t n = writes.size();
+  std::vector<WriteSet> before(n, WriteSet(n));
+  for (size_t j = 0; j < n; j++)
+    for (size_t i = 0; i < j; i++)
+      if (!before[j].has(i) && (writes[i]->id == writes[j]->id || writes[i]->b_cycle < writes[j]->accept)) {
+        before[j].set(i);
+        before[j].add(before[i]);
+      }
+  return before;
+}
+
+// Whether the bytes in seen may hold data, for an observer that sees every write answered before
+// must_before and none accepted at or after exclude_from. Each byte holds a base value when no
+// included write sets it, or else the data of the write performed last among those that do. A
+// byte that only one write explains pins that write into the line and after the others of that
+// byte, and the pass repeats until nothing changes. This keeps every order the writes may take
+// without listing them, and also rejects a line whose bytes need two contradicting orders.
+RefModel::Verdict RefModel::decide(const LineState& ls, const std::vector<Line>& bases, const Line& data,
+                                   uint64_t seen, uint64_t must_before, uint64_t exclude_from) const {
   std::vector<const PendingWrite*> el;
   for (auto& w : ls.writes)
     if (w.accept < exclude_from) el.push_back(&w);
-  std::map<int, std::vector<int>> chains;
-  for (size_t i = 0; i < el.size(); i++) chains[el[i]->id].push_back(int(i));
-  std::vector<std::vector<int>> ch;
-  for (auto& kv : chains) ch.push_back(kv.second);
-  int must = 0;
-  for (auto* w : el)
-    if (w->b_cycle < must_before) must++;
+  size_t n = el.size();
+  std::vector<WriteSet> before = performed_before(el);
+  std::vector<WriteSet> sets(64, WriteSet(n));
+  for (size_t i = 0; i < n; i++)
+    for (int k = 0; k < 64; k++)
+      if ((el[i]->w.mask >> k) & 1) sets[size_t(k)].set(i);
 
-  std::set<Line> out;
-  std::vector<size_t> pos(ch.size(), 0);
-  size_t limit = 20000;
-  std::vector<bool> in(el.size(), false);
-  // many racing writes give a factorial number of orders even when few values differ
-  size_t visits = 0;
-  const size_t visit_limit = 200000;
-  std::function<void(const Line&, int)> dfs = [&](const Line& v, int included_must) {
-    if (out.size() > limit || ++visits > visit_limit) return;
-    if (included_must == must) out.insert(v);
-    for (size_t c = 0; c < ch.size(); c++) {
-      if (pos[c] >= ch[c].size()) continue;
-      const PendingWrite* w = el[size_t(ch[c][pos[c]])];
-      // a write whose B came before w was accepted is performed before w
-      bool ready = true;
-      for (size_t j = 0; j < el.size() && ready; j++)
-        if (!in[j] && el[j] != w && el[j]->b_cycle < w->accept) ready = false;
-      if (!ready) continue;
-      size_t wi = size_t(ch[c][pos[c]]);
-      in[wi] = true;
-      pos[c]++;
-      dfs(apply_write(v, w->w), included_must + (w->b_cycle < must_before ? 1 : 0));
-      pos[c]--;
-      in[wi] = false;
+  // writes every such observer sees
+  WriteSet in(n);
+  for (size_t i = 0; i < n; i++)
+    if (el[i]->b_cycle < must_before) {
+      in.set(i);
+      in.add(before[i]);
     }
-  };
-  for (auto& b : ls.base) dfs(b, 0);
-  if (out.size() > limit || visits > visit_limit) return {};  // too many orders to list: the caller skips the check
-  return std::vector<Line>(out.begin(), out.end());
+
+  Verdict v;
+  bool changed = true;
+  while (changed && v.ok) {
+    changed = false;
+    for (int k = 0; k < 64 && v.ok; k++) {
+      if (!((seen >> k) & 1)) continue;
+      const WriteSet& setters = sets[size_t(k)];
+
+      // included setters and the writes they follow
+      std::vector<size_t> included;
+      WriteSet followed(n);
+      for (size_t i = 0; i < n; i++)
+        if (in.has(i) && setters.has(i)) {
+          included.push_back(i);
+          followed.add(before[i]);
+        }
+
+      // candidates for the byte's value
+      std::set<uint8_t> values;
+      bool base_fits = false;
+      if (included.empty())
+        for (auto& b : bases) {
+          values.insert(b[size_t(k)]);
+          if (b[size_t(k)] == data[size_t(k)]) base_fits = true;
+        }
+      std::vector<size_t> last;
+      for (size_t i = 0; i < n; i++) {
+        if (!setters.has(i) || followed.has(i)) continue;
+        values.insert(el[i]->w.data[size_t(k)]);
+        if (el[i]->w.data[size_t(k)] == data[size_t(k)]) last.push_back(i);
+      }
+      if (values.size() > 1) v.choice = true;
+      if (!base_fits && last.empty()) {
+        v.ok = false;
+        v.byte = k;
+        v.allowed.assign(values.begin(), values.end());
+        break;
+      }
+      if (base_fits || last.size() != 1) continue;
+
+      // one write explains the byte
+      size_t w = last.front();
+      if (!in.has(w)) {
+        in.set(w);
+        in.add(before[w]);
+        changed = true;
+      }
+      for (size_t x : included) {
+        if (x == w || before[w].has(x)) continue;
+        if (before[x].has(w)) {
+          v.ok = false;
+          v.byte = k;
+          v.allowed.assign(values.begin(), values.end());
+          break;
+        }
+        WriteSet ahead = before[x];
+        ahead.set(x);
+        for (size_t y = 0; y < n; y++)
+          if (y == w || before[y].has(w)) before[y].add(ahead);
+        changed = true;
+      }
+    }
+  }
+  return v;
+}
+
+std::string RefModel::describe(const Verdict& v, const Line& data) const {
+  std::string s;
+  char b[16];
+  snprintf(b, sizeof b, "byte %d: ", v.byte);
+  s += b;
+  snprintf(b, sizeof b, "%02x seen, ", data[size_t(v.byte)]);
+  s += b;
+  s += v.allowed.empty() ? "no value allowed" : "allowed";
+  for (size_t i = 0; i < v.allowed.size() && i < 8; i++) {
+    snprintf(b, sizeof b, " %02x", v.allowed[i]);
+    s += b;
+  }
+  if (v.allowed.size() > 8) s += " ...";
+  return s;
 }
 
 void RefModel::try_collapse(uint64_t line, LineState& ls) {
@@ -172,7 +248,8 @@ void RefModel::try_collapse(uint64_t line, LineState& ls) {
     n++;
   }
   if (n == 0) {
-    // several writes of different IDs overlap in time: keep every outcome once all are done
+    // writes of different IDs that overlapped in time fold once all are done, when every byte
+    // ends the same whichever of its last setters comes last
     bool all_done = !ls.writes.empty();
     uint64_t last_b = 0;
     for (auto& w : ls.writes) {
@@ -180,14 +257,38 @@ void RefModel::try_collapse(uint64_t line, LineState& ls) {
       else last_b = std::max(last_b, w.b_cycle);
     }
     if (!all_done || first_read <= last_b) return;
+    std::vector<const PendingWrite*> el;
+    for (auto& w : ls.writes) el.push_back(&w);
+    std::vector<WriteSet> before = performed_before(el);
+    std::vector<Line> finals = ls.base;
+    for (int k = 0; k < 64; k++) {
+      WriteSet followed(el.size());
+      for (size_t i = 0; i < el.size(); i++)
+        if ((el[i]->w.mask >> k) & 1) followed.add(before[i]);
+      int value = -1;
+      for (size_t i = 0; i < el.size(); i++) {
+        if (!((el[i]->w.mask >> k) & 1) || followed.has(i)) continue;
+        int d = el[i]->w.data[size_t(k)];
+        if (value >= 0 && value != d) return;
+        value = d;
+      }
+      if (value >= 0)
+        for (auto& f : finals) f[size_t(k)] = uint8_t(value);
+    }
     ls.held.insert(ls.held.end(), ls.base.begin(), ls.base.end());
-    ls.base = possible(ls, NEVER, NEVER);
+    std::sort(finals.begin(), finals.end());
+    finals.erase(std::unique(finals.begin(), finals.end()), finals.end());
+    ls.base = finals;
     ls.writes.clear();
     return;
   }
+  // the values passed on the way stay possible for a writeback
   ls.held.insert(ls.held.end(), ls.base.begin(), ls.base.end());
   for (auto& v : ls.base)
-    for (size_t k = 0; k < n; k++) v = apply_write(v, ls.writes[k].w);
+    for (size_t k = 0; k < n; k++) {
+      v = apply_write(v, ls.writes[k].w);
+      if (k + 1 < n) ls.held.push_back(v);
+    }
   std::sort(ls.base.begin(), ls.base.end());
   ls.base.erase(std::unique(ls.base.begin(), ls.base.end()), ls.base.end());
   ls.writes.erase(ls.writes.begin(), ls.writes.begin() + long(n));
@@ -323,32 +424,69 @@ void RefModel::on_up_done(const Txn& t) {
       h_.fail(buf);
     }
   }
-  if (!any_err && !ls.unknown) {
-    auto cands = possible(ls, t.accept_cycle, t.first_cycle);
-    if (cands.empty()) {
-      unchecked_++;
-      try_collapse(line, ls);
-      return;
-    }
-    std::vector<Line> match;
-    for (auto& v : cands) {
-      bool ok = true;
-      for (size_t k = 0; k < halves.size() && ok; k++)
-        if (std::memcmp(t.rdata[k].data(), &v[size_t(halves[k]) * 32], 32) != 0) ok = false;
-      if (ok) match.push_back(v);
-    }
-    reads_checked_++;
-    if (cands.size() > 1) reads_with_choice_++;
-    if (match.empty()) {
-      std::set<int> ids;
-      for (auto& w : ls.writes) ids.insert(w.id);
-      snprintf(buf, sizeof buf, "%s: read data differs from the model (%zu allowed values from %zu base values, %zu pending writes of %zu IDs, %zu reads)\n  beat 0 seen     %s\n  beat 0 expected %s",
-               where(t).c_str(), cands.size(), ls.base.size(), ls.writes.size(), ids.size(), ls.reads.size(), hex_beat(t.rdata[0]).c_str(),
-               cands.empty() ? "-" : hex_half(cands[0], halves[0]).c_str());
-      h_.fail(buf);
-    } else if (ls.writes.empty() && ls.base.size() > 1) {
-      ls.base = match;
-    }
+  if (any_err) {
+    try_collapse(line, ls);
+    return;
+  }
+  if (ls.unknown) {
+    reads_unchecked_++;
+    try_collapse(line, ls);
+    return;
+  }
+  Line seen_data{};
+  uint64_t seen = 0;
+  for (size_t k = 0; k < halves.size(); k++) {
+    std::memcpy(&seen_data[size_t(halves[k]) * 32], t.rdata[k].data(), 32);
+    seen |= uint64_t(0xFFFFFFFF) << (32 * halves[k]);
+  }
+  Verdict v = decide(ls, ls.base, seen_data, seen, t.accept_cycle, t.first_cycle);
+  std::vector<Line> match;
+  for (auto& b : ls.base) {
+    bool ok = true;
+    for (int k = 0; k < 64 && ok; k++)
+      if (((seen >> k) & 1) && b[size_t(k)] != seen_data[size_t(k)]) ok = false;
+    if (ok) match.push_back(b);
+  }
+  // with nothing pending the read shows one of the base values whole
+  if (v.ok && ls.writes.empty() && match.empty()) {
+    v.ok = false;
+    for (int k = 0; k < 64 && v.byte < 0; k++)
+      if ((seen >> k) & 1) v.byte = k;
+    for (auto& b : ls.base) v.allowed.push_back(b[size_t(v.byte)]);
+  }
+  reads_checked_++;
+  if (v.choice) reads_with_choice_++;
+  if (!v.ok) {
+    std::set<int> ids;
+    for (auto& w : ls.writes) ids.insert(w.id);
+    snprintf(buf, sizeof buf,
+             "%s: read data differs from the model (%zu base values, %zu pending writes of %zu IDs, %zu reads)\n  %s\n  beat 0 seen %s",
+             where(t).c_str(), ls.base.size(), ls.writes.size(), ids.size(), ls.reads.size(),
+             describe(v, seen_data).c_str(), hex_beat(t.rdata[0]).c_str());
+    h_.fail(buf);
+    try_collapse(line, ls);
+    return;
+  }
+  if (ls.writes.empty() && ls.base.size() > 1) ls.base = match;
+
+  // A whole-line read that every write before its first beat had answered before its AR shows
+  // the one value those writes left, whatever their order. The line takes that value unless an
+  // older read still outstanding may see an earlier one.
+  uint64_t last_b = 0;
+  bool settled = seen == ~uint64_t(0);
+  size_t shown = 0;
+  for (auto& w : ls.writes) {
+    if (w.accept >= t.first_cycle) break;
+    if (w.b_cycle >= t.accept_cycle) settled = false;
+    last_b = std::max(last_b, w.b_cycle);
+    shown++;
+  }
+  for (auto& r : ls.reads)
+    if (r.accept <= last_b) settled = false;
+  if (settled && shown > 0) {
+    ls.held.insert(ls.held.end(), ls.base.begin(), ls.base.end());
+    ls.base.assign(1, seen_data);
+    ls.writes.erase(ls.writes.begin(), ls.writes.begin() + long(shown));
   }
   try_collapse(line, ls);
 }
@@ -386,33 +524,26 @@ void RefModel::on_dn_write(uint8_t id, uint64_t line, const Line& data, bool ful
     h_.fail(buf);
   }
   bool stale = false;
-  if (!ls.unknown) {
-    auto cands = possible(ls, h_.cycle(), h_.cycle() + 1);
-    bool ok = cands.empty();
-    if (ok) unchecked_++;
-    for (auto& v : cands)
-      if (v == data) ok = true;
+  if (ls.unknown) {
+    writebacks_unchecked_++;
+  } else {
+    uint64_t now = h_.cycle();
+    Verdict v = decide(ls, ls.base, data, ~uint64_t(0), now, now + 1);
     // A victim leaves the array at its FILL's decision. A later write to the line allocates anew
     // and can be answered before the victim reaches memory, so a writeback may hold any value the
     // line had since its previous writeback, without writes answered shortly before it.
-    if (!ok) {
-      auto earlier = possible(ls, 0, h_.cycle() + 1);
-      if (earlier.empty()) {
-        ok = true;
-        unchecked_++;
-      }
-      for (auto& v : earlier)
-        if (v == data) ok = stale = true;
-      for (auto& v : ls.held)
-        if (v == data) ok = stale = true;
+    if (!v.ok) {
+      Verdict earlier = decide(ls, ls.base, data, ~uint64_t(0), 0, now + 1);
+      for (auto& h : ls.held)
+        if (h == data) earlier.ok = true;
+      stale = earlier.ok;
     }
     writebacks_checked_++;
-    if (!ok) {
+    if (!v.ok && !stale) {
       snprintf(buf, sizeof buf,
-               "writeback of line %011llx: data differs from the model (%zu allowed values)\n  half 0 seen     %s\n  half 0 expected %s\n  half 1 seen     %s\n  half 1 expected %s",
-               (unsigned long long)line, cands.size(), hex_half(data, 0).c_str(),
-               cands.empty() ? "-" : hex_half(cands[0], 0).c_str(), hex_half(data, 1).c_str(),
-               cands.empty() ? "-" : hex_half(cands[0], 1).c_str());
+               "writeback of line %011llx: data differs from the model (%zu base values, %zu pending writes)\n  %s\n  half 0 seen %s\n  half 1 seen %s",
+               (unsigned long long)line, ls.base.size(), ls.writes.size(), describe(v, data).c_str(),
+               hex_half(data, 0).c_str(), hex_half(data, 1).c_str());
       h_.fail(buf);
     }
   }

@@ -25,6 +25,25 @@ std::vector<int> beat_halves(const Txn& t);
 LineWrite write_bytes(const Txn& t);
 Line apply_write(const Line& base, const LineWrite& w);
 
+// set of pending writes of one line, by position
+class WriteSet {
+ public:
+  explicit WriteSet(size_t n = 0) : words_((n + 63) / 64, 0) {}
+  bool has(size_t i) const { return (words_[i / 64] >> (i % 64)) & 1; }
+  void set(size_t i) { words_[i / 64] |= uint64_t(1) << (i % 64); }
+  void add(const WriteSet& o) {
+    for (size_t k = 0; k < words_.size(); k++) words_[k] |= o.words_[k];
+  }
+  bool any_of(const WriteSet& o) const {
+    for (size_t k = 0; k < words_.size(); k++)
+      if (words_[k] & o.words_[k]) return true;
+    return false;
+  }
+
+ private:
+  std::vector<uint64_t> words_;
+};
+
 // Transaction-level reference model of the interface: a flat memory of line values, the
 // salts from the TRNG log and per-line bookkeeping of outstanding requests.
 class RefModel : public Observer {
@@ -47,8 +66,11 @@ class RefModel : public Observer {
   bool touched(uint64_t line) const { return touched_.count(line) != 0; }
   uint64_t reads_checked() const { return reads_checked_; }
   uint64_t writebacks_checked() const { return writebacks_checked_; }
-  uint64_t unchecked() const { return unchecked_; }
-  uint64_t reads_with_choice() const { return reads_with_choice_; }  // more than one allowed value  // observations with too many allowed orders
+  // reads and writebacks of lines whose data a failed writeback lost
+  uint64_t reads_unchecked() const { return reads_unchecked_; }
+  uint64_t writebacks_unchecked() const { return writebacks_unchecked_; }
+  uint64_t unchecked() const { return reads_unchecked_ + writebacks_unchecked_; }
+  uint64_t reads_with_choice() const { return reads_with_choice_; }  // a byte had more than one allowed value
   // lines with a write accepted and no writeback since (any dirty copy must be one of these)
   size_t touched_lines() const { return touched_.size(); }
   // the first failed writeback address since the error bit was last cleared (byte address)
@@ -92,8 +114,17 @@ class RefModel : public Observer {
     int wb_in_flight = 0;
     std::vector<Line> held;            // base values replaced since the last writeback
   };
+  struct Verdict {
+    bool ok = true;
+    int byte = -1;                 // first byte that no order explains
+    std::vector<uint8_t> allowed;  // values that byte may hold
+    bool choice = false;           // an observed byte may hold more than one value
+  };
   LineState& line_state(uint64_t line);
-  std::vector<Line> possible(const LineState& ls, uint64_t must_before, uint64_t exclude_from) const;
+  std::vector<WriteSet> performed_before(const std::vector<const PendingWrite*>& writes) const;
+  Verdict decide(const LineState& ls, const std::vector<Line>& bases, const Line& data, uint64_t seen,
+                 uint64_t must_before, uint64_t exclude_from) const;
+  std::string describe(const Verdict& v, const Line& data) const;
   void try_collapse(uint64_t line, LineState& ls);
   bool in_err_window(const LineState& ls, const Txn& t) const;
   std::string where(const Txn& t) const;
@@ -109,7 +140,8 @@ class RefModel : public Observer {
   std::map<uint8_t, uint64_t> dn_read_line_;  // ARID -> line
   std::map<uint8_t, uint64_t> dn_write_line_; // AWID -> line
   std::map<uint8_t, std::deque<uint64_t>> pending_aw_;
-  uint64_t reads_checked_ = 0, writebacks_checked_ = 0, unchecked_ = 0, reads_with_choice_ = 0;
+  uint64_t reads_checked_ = 0, writebacks_checked_ = 0, reads_unchecked_ = 0, writebacks_unchecked_ = 0;
+  uint64_t reads_with_choice_ = 0;
   bool wb_error_seen_ = false;
   uint64_t wb_error_addr_ = 0;
   std::vector<int> occ_;

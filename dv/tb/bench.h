@@ -30,9 +30,12 @@ struct Bench {
   int finish(bool check_arrays = true) {
     h.drain();
     if (check_arrays) m.final_check();
-    fprintf(stderr, "model: %llu reads (%llu racing a write) and %llu writebacks checked, %llu left unchecked\n",
+    fprintf(stderr,
+            "model: %llu reads (%llu racing a write) and %llu writebacks checked, %llu reads and %llu writebacks "
+            "left unchecked\n",
             (unsigned long long)m.reads_checked(), (unsigned long long)m.reads_with_choice(),
-            (unsigned long long)m.writebacks_checked(), (unsigned long long)m.unchecked());
+            (unsigned long long)m.writebacks_checked(), (unsigned long long)m.reads_unchecked(),
+            (unsigned long long)m.writebacks_unchecked());
     return h.errors();
   }
 
