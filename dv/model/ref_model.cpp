@@ -107,9 +107,8 @@ Line RefModel::value(uint64_t line) {
   return ls.base.front();
 }
 
-// Write j follows every write in before[j] in each order the line may take: an earlier write of
-// its own ID, and any write whose B came before j was accepted. Writes are kept in AW order, so
-// only earlier positions can precede.
+// Write j follows an earlier write of its own ID and every write whose B came before j was
+// accepted. Writes are kept in AW order, so only earlier positions can precede.
 std::vector<WriteSet> RefModel::performed_before(const std::vector<const PendingWrite*>& writes) const {
   size_t n = writes.size();
   std::vector<WriteSet> before(n, WriteSet(n));
@@ -122,12 +121,10 @@ std::vector<WriteSet> RefModel::performed_before(const std::vector<const Pending
   return before;
 }
 
-// Whether the bytes in seen may hold data, for an observer that sees every write answered before
-// must_before and none accepted at or after exclude_from. Each byte holds a base value when no
-// included write sets it, or else the data of the write performed last among those that do. A
-// byte that only one write explains pins that write into the line and after the others of that
-// byte, and the pass repeats until nothing changes. This keeps every order the writes may take
-// without listing them, and also rejects a line whose bytes need two contradicting orders.
+// Checks the seen bytes for an observer that sees every write answered before must_before and
+// none accepted from exclude_from on. A byte that only one write explains pins that write in,
+// after the byte's other writes, and the pass repeats until nothing changes, so a line whose
+// bytes need two contradicting orders fails as well.
 RefModel::Verdict RefModel::decide(const LineState& ls, const std::vector<Line>& bases, const Line& data,
                                    uint64_t seen, uint64_t must_before, uint64_t exclude_from) const {
   std::vector<const PendingWrite*> el;
@@ -537,6 +534,7 @@ void RefModel::on_dn_write(uint8_t id, uint64_t line, const Line& data, bool ful
       for (auto& h : ls.held)
         if (h == data) earlier.ok = true;
       stale = earlier.ok;
+      if (stale) writebacks_earlier_++;
     }
     writebacks_checked_++;
     if (!v.ok && !stale) {

@@ -66,6 +66,8 @@ class RefModel : public Observer {
   bool touched(uint64_t line) const { return touched_.count(line) != 0; }
   uint64_t reads_checked() const { return reads_checked_; }
   uint64_t writebacks_checked() const { return writebacks_checked_; }
+  // writebacks that match only a value the line held before writes answered since
+  uint64_t writebacks_earlier() const { return writebacks_earlier_; }
   // reads and writebacks of lines whose data a failed writeback lost
   uint64_t reads_unchecked() const { return reads_unchecked_; }
   uint64_t writebacks_unchecked() const { return writebacks_unchecked_; }
@@ -141,7 +143,7 @@ class RefModel : public Observer {
   std::map<uint8_t, uint64_t> dn_write_line_; // AWID -> line
   std::map<uint8_t, std::deque<uint64_t>> pending_aw_;
   uint64_t reads_checked_ = 0, writebacks_checked_ = 0, reads_unchecked_ = 0, writebacks_unchecked_ = 0;
-  uint64_t reads_with_choice_ = 0;
+  uint64_t reads_with_choice_ = 0, writebacks_earlier_ = 0;
   bool wb_error_seen_ = false;
   uint64_t wb_error_addr_ = 0;
   std::vector<int> occ_;

@@ -31,11 +31,11 @@ struct Bench {
     h.drain();
     if (check_arrays) m.final_check();
     fprintf(stderr,
-            "model: %llu reads (%llu racing a write) and %llu writebacks checked, %llu reads and %llu writebacks "
-            "left unchecked\n",
+            "model: %llu reads (%llu racing a write) and %llu writebacks checked (%llu as an earlier value), %llu "
+            "reads and %llu writebacks left unchecked\n",
             (unsigned long long)m.reads_checked(), (unsigned long long)m.reads_with_choice(),
-            (unsigned long long)m.writebacks_checked(), (unsigned long long)m.reads_unchecked(),
-            (unsigned long long)m.writebacks_unchecked());
+            (unsigned long long)m.writebacks_checked(), (unsigned long long)m.writebacks_earlier(),
+            (unsigned long long)m.reads_unchecked(), (unsigned long long)m.writebacks_unchecked());
     return h.errors();
   }
 

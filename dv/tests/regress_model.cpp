@@ -8,7 +8,7 @@ struct Injector {
   Bench& b;
   uint64_t serial = 1u << 30;
 
-  // whole-line write of the bytes in mask, accepted and answered at the given cycles
+  // whole-line write of the bytes in mask
   Txn write(uint64_t line, uint8_t id, const Line& data, uint64_t mask, uint64_t accept) {
     Txn t;
     t.serial = serial++;
