@@ -61,7 +61,7 @@ tr '\001\002' '|=' < "$out/merged.dat" | awk -v list="$exclusions" -v checker="$
     name = file; sub(/^rtl\//, "", name)
     if (name ~ /^cht_up_/) unit = "upstream_port"
     else if (name ~ /^(cht_tag_|cht_dom_alloc|cht_hash)/) unit = "tag_pipeline"
-    else if (name ~ /^cht_mshr/) unit = "mshr"
+    else if (name ~ /^(cht_mshr|cht_order_tickets)/) unit = "mshr"
     else if (name ~ /^(cht_data_path|cht_dp_)/) unit = "data_path"
     else if (name ~ /^cht_salt_/) unit = "salt_manager"
     else if (name ~ /^cht_apb_regs/) unit = "registers"

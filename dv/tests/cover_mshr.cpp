@@ -184,6 +184,19 @@ void run_round(Bench& b, Requester& r, DownLog& log, int round, bool walking, co
   writes.check(what + " writes");
 }
 
+// read misses of one ID behind a slow head take every entry, and each holds its line in the
+// fill buffer until the head responds
+void run_fill_round(Bench& b, Requester& r, DownLog& log, uint64_t base) {
+  log.reads.clear();
+  Round reads(b, r, log, false, 0x4F, base);
+  reads.head(600);
+  std::vector<uint64_t> none;
+  size_t next = 0;
+  while (int(reads.serials.size()) < b.h.cfg.mshrs + 8) reads.add(MISS, none, next);
+  b.h.drain();
+  reads.check("fill buffer round");
+}
+
 }  // namespace
 
 // every MSHR entry through each of its paths: requests queued behind a slow miss of their ID
@@ -203,6 +216,7 @@ CHT_TEST(cover_mshr_every_entry) {
     int rounds = 12;
     for (int round = 0; round < rounds; round++)
       run_round(b, r, log, round, false, cached, 0x100000 + uint64_t(round) * 0x10000, fmt("round %d", round));
+    run_fill_round(b, r, log, 0x300000);
     b.m.scan_arrays(true);
 
     // during a walk: misses probe the old salts, old lines move into their entries
