@@ -21,7 +21,7 @@ Unit            Files
 =============== ====================================================================
 upstream port   ``cht_up_*``
 tag pipeline    ``cht_tag_*``, ``cht_dom_alloc``, ``cht_hash``
-MSHR            ``cht_mshr*``
+MSHR            ``cht_mshr*``, ``cht_order_tickets``
 data path       ``cht_data_path``, ``cht_dp_*``
 salt manager    ``cht_salt_*``
 registers       ``cht_apb_regs``
@@ -35,25 +35,78 @@ buffer full, every error response and a reset in each salt manager state. A poin
 The report is ``build/coverage/report.txt``, the points never reached are listed in ``build/coverage/missed.txt``,
 and ``build/coverage/html`` holds the annotated sources.
 
-The figures below were measured over every top-level test at the five builds (763 runs) on the RTL as it was before
-the compare stage was split, the data path registered and the per-ID order table added. ``make coverage`` was not run
-on the present RTL.
-The MSHR file counts the points of each of its entries, so a branch counts as reached only in the entries that took it.
+Directed tests
+~~~~~~~~~~~~~~
 
-=============== ================== ==================
-Unit            Lines              Branches
-=============== ================== ==================
-upstream port   31/31 (100%)       54/54 (100%)
-tag pipeline    76/76 (100%)       74/74 (100%)
-MSHR            543/557 (97.5%)    1811/2094 (86.5%)
-data path       43/44 (97.7%)      80/80 (100%)
-salt manager    26/27 (96.3%)      42/42 (100%)
-registers       38/40 (95.0%)      30/30 (100%)
-shared          51/54 (94.4%)      156/156 (100%)
-total           808/829 (97.5%)    2247/2530 (88.8%)
-=============== ================== ==================
+The tests named ``cover_*`` drive the situations that the other tests reach rarely, or only in the lowest MSHR
+entries, because an entry is allocated from the lowest free index. Each checks what :doc:`interface` says of its case,
+and the reference model checks every response.
 
-Of the 79 cover points, 59 were hit, 7 are excluded as unreachable and 13 were never hit (see the README's known issues).
+=============================== ======================================== ==========================================
+Test                            Stimulus                                 Checks
+=============================== ======================================== ==========================================
+``cover_reset_salt_states``     a reset at every cycle of the salt       AXI readies low until initialization ends,
+                                draw, the key streams and the install,   INIT_DONE held back by a stalled TRNG,
+                                with the TRNG stalled, at every cycle    ``STATUS`` and ``IRQ_STATUS`` after every
+                                around the epoch flip of a re-key, and   reset, 3R + 1 TRNG words per
+                                in the last cycles of a walk             initialization, lines placed by the salts
+                                                                         drawn after the last reset, a whole re-key
+``cover_rekey_phase_ops``       a domain with an empty way mask and      requests complete while the TRNG is slow,
+                                every MSHR entry hammers three lines, so ``STATUS`` after each reset, REKEY_DONE,
+                                that most ops are replays, through four  epoch and no old-epoch line after each
+                                re-keys cut by a reset after the flip,   walk, ``OCCUPANCY`` 0 for the domain
+                                a slow salt draw and the end of a walk   without ways
+                                with domain 0 reading in every free slot
+``cover_mshr_every_entry``      a read ID and a write ID, each headed by responses in request order per ID, SLVERR
+                                a miss on slow memory with the MSHR file exactly for failed fills and erroneous
+                                full behind it (misses, held hits,       requests, one memory read for each missed
+                                failed fills, six requests to one line,  line and none for a hit or a full-line
+                                erroneous requests, full-line writes,    write
+                                old lines during a walk), moved up the
+                                entries by a varying number of misses,
+                                and one round of read misses that holds
+                                a line in every fill buffer slot
+``cover_full_response_queues``  24 hits from four domains against a      exactly 8 lookups (``HIT_COUNT``) while
+                                master that holds RREADY or BREADY low   the responses are held, all 24 after
+=============================== ======================================== ==========================================
+
+Figures
+~~~~~~~
+
+The figures below were measured on the present RTL over every top-level test at the five builds, with the harness
+built with coverage (393 runs). The first columns leave out the runs of the ``cover_*`` tests. The MSHR file counts
+the points of each of its entries, so a branch counts as reached only in the entries that took it.
+
+=============== ================== ================== ================== ==================
+Unit            Lines, before      Branches, before   Lines              Branches
+=============== ================== ================== ================== ==================
+upstream port   87/87 (100%)       152/152 (100%)     87/87 (100%)       152/152 (100%)
+tag pipeline    81/81 (100%)       84/84 (100%)       81/81 (100%)       84/84 (100%)
+MSHR            547/562 (97.3%)    1818/2104 (86.4%)  562/562 (100%)     1997/2104 (94.9%)
+data path       54/55 (98.2%)      82/82 (100%)       54/55 (98.2%)      82/82 (100%)
+salt manager    26/27 (96.3%)      42/42 (100%)       26/27 (96.3%)      42/42 (100%)
+registers       39/41 (95.1%)      32/32 (100%)       39/41 (95.1%)      32/32 (100%)
+shared          38/41 (92.7%)      114/114 (100%)     38/41 (92.7%)      114/114 (100%)
+total           872/894 (97.5%)    2324/2610 (89.0%)  887/894 (99.2%)    2503/2610 (95.9%)
+=============== ================== ================== ================== ==================
+
+Without the ``cover_*`` tests 13 of the 79 cover points were never hit: ``c_full_b_queue``, ``c_full_fill_buffer``,
+a reset in the five salt manager states other than IDLE and WALK, a REPLAY decision in DRAW, STEP, HOLD and DRAIN, and
+the two points below. With them every point is hit or excluded. The line points still missed are the default arms of
+four complete case statements and the bodies of two functions of ``cht_pkg`` (``slot_of``, whose calls Verilator
+inlines, and ``toeplitz``, which the RTL does not call). The MSHR branches still missed are mostly two events in most
+entries: an entry still in PROBE when a walk ends, which needs a miss decided in the last cycles of the walk, and a
+writeback announced for the line of a live entry, which needs the walk to write back an old line while a miss of that
+line waits to probe the old salts.
+
+Nine points are excluded. Seven pair a re-key phase with an op that the phase cannot decide, and two name situations
+that the fixes of DR-3 and PM-2 remove:
+
+* ``c_dr3_second_writeback_same_line``: every writeback comes from a cached line or from the FILL of its line's entry,
+  and an entry requests no FILL while a writeback of its line waits for its B, so no second writeback of a line is
+  allocated before the first has its B.
+* ``c_pm2_op_to_line_of_fill_request``: the MSHR file withholds the FILL request of an entry while the decide stage
+  holds a NEW or REPLAY op to its line, and the point reads the request after that hold.
 
 Continuous integration
 ----------------------
