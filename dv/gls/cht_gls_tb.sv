@@ -18,6 +18,7 @@ module cht_gls_tb;
   localparam int unsigned STEP_TIMEOUT = 4000;
   localparam int unsigned MEM_LATENCY = 6;
   localparam int unsigned MAX_ERRORS = 20;
+  localparam int unsigned RANDOM_LINES = 24;
 
   localparam logic [APB_ADDR_BITS-1:0] REG_ID = 12'h000;
   localparam logic [APB_ADDR_BITS-1:0] REG_STATUS = 12'h008;
@@ -107,8 +108,20 @@ module cht_gls_tb;
   int unsigned                     writes_checked = 0;
   int unsigned                     cycle = 0;
   logic                            out_of_reset = 1'b0;
+  int unsigned                     random_ops = 200;
+  int unsigned                     random_reads = 0;
+  int unsigned                     random_writes = 0;
+  int unsigned                     random_partial = 0;
 
   always #5 clk = ~clk;
+
+`ifdef CHT_GLS_TRACE
+  // the generated include dumps the nets of the netlist's own modules, not those inside the cells
+  `include "trace_dump.svh"
+`ifdef CHT_GLS_MASK
+  `include "trace_mask.svh"
+`endif
+`endif
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -519,6 +532,36 @@ module cht_gls_tb;
     read_beats(8'h23, 1000 + 53 * 3, 0, 2);
     write_beats(8'h24, 3000, 0, 1, data, {32'h0, 32'h8000_0001});
     read_beats(8'h25, 3000, 0, 2);
+
+    $display("directed: %0d read beats and %0d write responses checked", beats_checked,
+             writes_checked);
+
+    // random reads and writes over a small pool of lines
+    void'($value$plusargs("random_ops=%d", random_ops));
+    for (int op = 0; op < random_ops; op++) begin
+      int unsigned line;
+      int unsigned first;
+      int unsigned beats;
+      logic [2*STRB_BITS-1:0] strobes;
+      line  = 2000 + $urandom_range(RANDOM_LINES - 1) * 7;
+      first = $urandom_range(1);
+      beats = first == 0 ? $urandom_range(2, 1) : 1;
+      if ($urandom_range(1) == 0) begin
+        read_beats(ID_BITS'($urandom_range(31)), line, first, beats);
+        random_reads++;
+      end else begin
+        for (int word = 0; word < LINE_BITS / 32; word++) data[word*32+:32] = $urandom();
+        strobes = '1;
+        if ($urandom_range(3) == 0) begin
+          strobes = {$urandom(), $urandom()};
+          random_partial++;
+        end
+        write_beats(ID_BITS'(32 + $urandom_range(31)), line, first, beats, data, strobes);
+        random_writes++;
+      end
+    end
+    $display("random: %0d reads and %0d writes (%0d with partial strobes) over %0d lines",
+             random_reads, random_writes, random_partial, RANDOM_LINES);
 
     repeat (20) sample ();
     $display(

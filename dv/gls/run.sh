@@ -27,7 +27,8 @@ run() {
   fi
   local rc=0
   timeout "$limit" vvp -n $work/$name.vvp > $work/$name.log 2>&1 || rc=$?
-  grep -E '^(FAIL|stopped|init done|[0-9]+ cycles)' $work/$name.log | head -25 | sed "s/^/$name: /" || true
+  grep -E '^(FAIL|stopped|init done|directed|random|[0-9]+ cycles)' $work/$name.log | head -25 |
+    sed "s/^/$name: /" || true
   echo "$name: $(($(date +%s) - start)) s"
   if [ $rc -eq 124 ]; then
     echo "$name: ran past $limit s"
