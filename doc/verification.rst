@@ -87,3 +87,101 @@ total is about 7,900 s, which is about 65 minutes on 2 cores and about 25 minute
 On this revision, ``.ci/run`` in a clean clone on 8 cores, with another mutant run beside it, took 22 minutes from its
 start to the end of ``make test`` and 5 minutes for ``make formal``. Its ``make mutants`` step was stopped, and the
 mutants were run on their own with ``make mutants`` (18 minutes on 8 cores). The whole run was not timed end to end.
+
+Gate-level simulation
+---------------------
+
+``make gls`` (``dv/gls/run.sh``) simulates the netlist of the 256 KiB build from ``make synth`` in Icarus with the
+ASAP7 cell models and the macro models of ``dv/gls``, and ``CHT_GLS_NETLIST`` names another netlist. The testbench
+``dv/gls/cht_gls_tb.sv`` is compiled twice and both runs go in parallel. The target fails when either run fails, cannot
+be compiled or runs past ``CHT_GLS_TIMEOUT`` (1,800 s by default).
+
+========= ============================================= ======================================================
+Run       Start state                                   Pass condition
+========= ============================================= ======================================================
+xcheck    every flop and macro row unknown (library     every control output known from the release of reset
+          flop model)                                   to the end of the test
+smoke     every flop and macro row random (flop model   every response as expected and every control output
+          of ``dv/gls``)                                known, to the end of the test
+========= ============================================= ======================================================
+
+The control outputs are the AXI valids and readies of both ports, PREADY, PSLVERR, the interrupt and the TRNG ready. The
+B and R payloads must also be known while their valid is asserted. ``i_rst_n`` is low at the first two rising clock edges.
+
+The test reads the ID register, polls ``STATUS.INIT_DONE``, and then runs a directed part and a random part. The directed
+part writes eight whole lines and reads them back, reads eight misses, and makes a partial write and narrow reads of
+one line. The random part makes 200 reads and writes (``+random_ops``) over 24 lines, of one or two beats at either
+beat, a quarter of the writes with random strobes. The testbench keeps its own copy of every line, made from the
+memory model's initial pattern and every write it issued merged by strobe, and compares every R beat with it. It also
+checks the ID, response and last flag of every B and R beat, and the length, size, burst, address and ``WLAST`` of every
+downstream burst. The memory model answers reads in order after six cycles. Each run ends by printing what it compared.
+
+An unknown control output is traced to its sources with ``dv/gls/trace.sh``, which runs the xcheck test with the nets of
+the netlist's own modules dumped and then runs ``dv/gls/xtrace.py`` on the dump. The tracer follows each control output
+back from the cycle it first became unknown. It passes through a gate to its unknown inputs, through a flop to its data
+input at the edge that loaded the unknown value, and through a macro to its enable and address at the read, or to the
+data of the last write of the row read. A flop or macro output that has been unknown since reset is a source, and it is
+listed by unit and register together with whether the RTL resets it. Flops that synthesis left without a name are
+listed by their source line, and copies in generate blocks count as one. ``CHT_GLS_MASK`` names a file of sources
+(unit and register on each line) that are set to 0 when reset is released. This finds the sources that the listed
+ones hide, and it is never used by ``make gls``. The report is written to ``build/gls/trace/report.txt``.
+
+The last run was made on the netlist of revision 6d1ef1f (before the register counts of ``cht_apb_regs`` were
+sampled), on a machine shared with other jobs.
+
+========= ====== ===============================================================================================
+Run       Result Details
+========= ====== ===============================================================================================
+xcheck    fail   ``o_m_arvalid`` unknown from cycle 72, then ``o_s_rvalid``, ``o_m_rready``, ``o_m_awvalid``,
+                 ``o_s_bvalid`` and ``o_m_wvalid``; initialization ended at cycle 66
+smoke     pass   2,824 cycles, 157 R beats and 109 B responses compared, 2,823 cycles of known outputs, no error
+                 (2,099 s with the compilation)
+========= ====== ===============================================================================================
+
+The trace follows every unknown control output back to cycle 2, with no request in flight. There the decide-stage
+registers of the tag pipeline, which are not reset, reach the registered decision ``o_dec``, the state of the MSHR
+entries and the command stage of the data path (``u_cmdq.ex_r``), which are all reset. A second trace that set every
+MSHR source to 0 when reset was released failed in the same way from the same registers, so resetting the MSHR payload
+alone will not clear the check. The APB registers and the salt manager are sources of none of the unknown outputs.
+
+=============== ========================================================== ============ ==============================
+Unit            Registers                                                  Reset in RTL First reached
+=============== ========================================================== ============ ==============================
+tag pipeline    ``decide_tags_r``, ``decide_states_r``, ``decide_hit_r``,  no           cycle 2, ``o_dec`` and MSHR
+                ``decide_set_r``, the decide-stage op                                   entry state
+MSHR            flops of the control block of ``cht_mshr_entry`` left      yes          cycle 2, entry state
+                unnamed by synthesis (27 entries), ``state_r`` (18
+                entries)
+MSHR            ``o_head_req``, ``o_head_ticket``, ``o_line``,             no           cycle 3, ``u_admit.o_in_use``
+                ``o_owner``, ``o_token_domain``, ``target_r`` of the                    and later
+                entries, ``cam_line_entry_r``
+data path       ``u_cmdq.queue_r``, ``u_rd.o_fill_done_entry``,            no           cycle 2 (``queue_r``), 73
+                ``u_wb_buf.o_line``, ``u_wb_buf.u_aw_order.mem_r``
+upstream port   read and write queue ``mem_r``, ``admit_id_r``, write      no           cycle 66 and later
+                queue ``o_id``
+=============== ========================================================== ============ ==============================
+
+The MSHR entries' reset flops stay unknown through reset in the netlist. Synthesis merged their reset into the
+next-state logic, which takes unknown inputs during reset, while the RTL gives the reset priority. The sources reached
+at cycle 66 and later are reached through control that was already unknown, so they may not reach an output on their
+own.
+
+Layout
+------
+
+``make pnr`` lays out the units of the 256 KiB build with the flow and the port budgets described in
+:doc:`microarchitecture` (Layout). ``syn/pnr/check_layout.py`` writes one line per unit to
+``build/pnr/UNIT/check.txt`` and ``syn/run_pnr.sh`` collects them in ``build/pnr/summary.txt``. Every layout below was
+run with ``NUM_CORES=2`` on a shared machine, so its time is longer than that of a machine of its own.
+
+============== ======== ============= ============= ===== ======== ======= =========== ======
+Unit           Revision WC setup/hold BC setup/hold DRC   Unrouted Minutes Peak memory Result
+============== ======== ============= ============= ===== ======== ======= =========== ======
+cht_apb_regs   1ae04df  +54.6/+19.5   +256.2/+21.5  0     0        120     2.8 GB      pass
+cht_salt_mgr   earlier  +194/+13      +300/+26      0     0        65      not kept    pass
+============== ======== ============= ============= ===== ======== ======= =========== ======
+
+Slacks are in picoseconds. ``cht_apb_regs`` has 6,370 standard cells and no macro. Its path from ``i_in_use`` to
+``o_apb_prdata``, which had -231 ps at global route before the counts were sampled into registers, now meets the budget.
+The salt manager row was measured on an earlier revision, after the last change to the salt manager's own files, and was
+not run again. ``cht_tag_pipe``, ``cht_data_path``, ``cht_up_port`` and ``cht_mshr`` were not laid out on this revision.
