@@ -106,15 +106,17 @@ smoke     every flop and macro row random (flop model   every response as expect
 ========= ============================================= ======================================================
 
 The control outputs are the AXI valids and readies of both ports, PREADY, PSLVERR, the interrupt and the TRNG ready. The
-B and R payloads must also be known while their valid is asserted. ``i_rst_n`` is low at the first two rising clock edges.
+B and R payloads must also be known while their valid is asserted. ``i_rst_n`` is low at the first two rising clock
+edges.
 
-The test reads the ID register, polls ``STATUS.INIT_DONE``, and then runs a directed part and a random part. The directed
-part writes eight whole lines and reads them back, reads eight misses, and makes a partial write and narrow reads of
-one line. The random part makes 200 reads and writes (``+random_ops``) over 24 lines, of one or two beats at either
-beat, a quarter of the writes with random strobes. The testbench keeps its own copy of every line, made from the
-memory model's initial pattern and every write it issued merged by strobe, and compares every R beat with it. It also
-checks the ID, response and last flag of every B and R beat, and the length, size, burst, address and ``WLAST`` of every
-downstream burst. The memory model answers reads in order after six cycles. Each run ends by printing what it compared.
+The test reads the ID register, polls ``STATUS.INIT_DONE``, and then runs a directed part and a random part. The
+directed part writes eight whole lines and reads them back, reads eight misses, and makes a partial write and narrow
+reads of one line. The random part makes 200 reads and writes (``+random_ops``) over 24 lines. Each is one or two beats
+long and starts at either beat, and a quarter of the writes have random strobes. The testbench keeps its own copy of
+every line, made from the memory model's initial pattern and every write it issued merged by strobe, and compares every
+R beat with it. It also checks the ID, response and last flag of every B and R beat, and the length, size, burst,
+address and ``WLAST`` of every downstream burst. The memory model answers reads in order after six cycles. Each run ends
+by printing what it compared.
 
 An unknown control output is traced to its sources with ``dv/gls/trace.sh``, which runs the xcheck test with the nets of
 the netlist's own modules dumped and then runs ``dv/gls/xtrace.py`` on the dump. The tracer follows each control output
