@@ -576,6 +576,7 @@ Each run lays out a copy of ``rtl/`` and ``syn/`` under ``build/pnr/UNIT`` and r
 ``cht_mshr`` (about 98,000 cells) and ``cht_up_port`` (about 47,000 cells) have not been laid out. At their present size
 they exceed the memory and run time set aside for one layout, so their layouts wait for the area reductions of both
 units.
+
 Formal
 ------
 
