@@ -397,11 +397,14 @@ A fill buffer slot is reused only after the data path reports ``fb_release`` for
 Execution
 ~~~~~~~~~
 
-A command is chosen one cycle before it executes. The choice is the oldest command: the queue head or, with an empty
-queue, the command of ``dec`` that has not issued yet, the arriving MSHR command, or the command of ``dec_nxt``, in that
-order. The array command registers are loaded at the end of this cycle. For a decision that finds the queue empty they
-are loaded at the same edge and from the same value as ``dec``, so the decision register is the data command's fan-out
-register and no stage lies between them. Nothing stalls after the choice.
+A command is chosen one cycle before it executes. Commands that arrive are registered first: the MSHR command in
+``mcmd_r`` and the command of ``dec_nxt`` in ``dec_cmd_r``, which is loaded at the same edge as ``dec`` and is the data
+path's own copy of it. The choice takes the oldest of the queue head, ``mcmd_r`` and ``dec_cmd_r``, in that order, and
+what is not chosen enters the queue at the same edge, the MSHR command first. The choice and the queue therefore see
+only registers of the data path. When all three are empty and no MSHR command arrives, the command of ``dec_nxt`` is
+chosen in its own decision cycle. The array command registers are then loaded at the same edge and from the same value
+as ``dec``, so no stage lies between the decision and the array. An MSHR command executes one cycle after it arrives at
+the earliest. Nothing stalls after the choice.
 
 ===== ========= =================================================================================================
 Stage Register  Work
@@ -421,20 +424,26 @@ R beat in cycle 8 when the R queue is empty.
 A command that reads the array is not chosen while a command in X or F writes the same slot, or while the command in C
 writes the array, because that write takes the port in the next cycle. A command that reads a fill buffer slot is not
 chosen while a command in X or F writes that slot. A read-merge-write therefore holds a later read of its slot for
-three cycles, and victim reads and FILL installs keep their order with every command around them. An arriving MSHR
-command and the command of ``dec_nxt`` are checked against stage flags only (any array write in X, F or C, any fill buffer
-write in X or F) to keep the logic behind them short. A decision chosen from ``dec_nxt`` gets its writeback entry a cycle
-later, at ``dec``, and carries it from X into F.
+three cycles, and victim reads and FILL installs keep their order with every command around them. The command of
+``dec_nxt`` is checked against stage flags only (any array write in X, F or C, any fill buffer write in X or F) to keep
+the logic behind it short. A decision chosen from ``dec_nxt`` gets its writeback entry a cycle later, at ``dec``, and
+carries it from X into F. A command chosen from ``dec_cmd_r`` or queued from it takes the entry at that edge.
+
+The free count ``dq_free`` is registered. An op's issue and an arriving MSHR command take a slot at the next edge. A
+slot is returned at the end of the cycle after its command is chosen, or after a decision that needs no command, so the
+inputs pass a single select before the count register. The late return only lowers the count for a cycle.
 
 Data array
 ~~~~~~~~~~
 
 The data array wrapper (``cht_ram_1rw_staged``) holds the array command registers: enable, write enable, address and
 write data are registered at the end of stage I, and the read data is valid in stage F, two cycles after the command.
-In the ASAP7 mapping (``cht_ram_1rw_staged_asap7``) the registers are replicated per group of eight tile rows
-(``cht_ram_1rw_group_asap7``), which is 16 fakeram7_256x256 macros for a 512-bit line. A copy has one chip enable
-register per tile row, and each of its address and write enable bits drives 16 macro pins and each write data bit
-8. The 2 MiB array has 16 groups and the 256 KiB array 2.
+The address and write enable registers load every cycle, because the macros ignore them without a chip enable, and the
+write data registers load with a write. The enable, which arrives late from ``dec_nxt``, then drives one register per
+group. In the ASAP7 mapping (``cht_ram_1rw_staged_asap7``) the registers are replicated per group of eight tile rows
+(``cht_ram_1rw_group_asap7``), which is 16 fakeram7_256x256 macros for a 512-bit line. A copy has one enable register
+and a tile row select, decoded into the chip enables after the register, and each of its address and write enable bits
+drives 16 macro pins and each write data bit 8. The 2 MiB array has 16 groups and the 256 KiB array 2.
 
 Read data is collected in stage F. Each group registers a one-hot read select per tile row in the macro cycle and
 returns the AND-OR of its tiles' outputs, which is zero when another group was read. The groups' outputs are ORed into
@@ -465,14 +474,15 @@ Address restoration
 ~~~~~~~~~~~~~~~~~~~
 
 A victim's line address is ``{tag, set ^ salt_right[bank][e] ^ H(tag, salt_left[bank][e])}`` with ``e`` the victim's own
-epoch bit. No index is stored. The restoration hasher is on the victim path of the data path, in stage 5 of the
-evicting op.
+epoch bit. No index is stored. The data path loads its own copy of the decision's bank, set, victim and line at the
+same edge as ``dec``, and the restoration hasher works from that copy in stage 6 of the evicting op, so the restored
+line leaves the unit from its own registers.
 
 Writeback buffer
 ~~~~~~~~~~~~~~~~
 
 Every downstream write leaves through the ``WB_ENTRIES`` (8) writeback entries. An entry is reserved when a FILL or
-WALK issues and is allocated, or released, in stage 5 of that op. The restored line is computed in the same cycle and
+WALK issues and is allocated, or released, in stage 6 of that op. The restored line is computed in the same cycle and
 announced combinationally as ``wb_set``, and the MSHR file compares it with every live entry, including one allocated at
 that edge. A request to the victim's line that decides before the evicting op still finds the line in the cache, so no
 miss on the line can decide while its writeback is unannounced. ``AWID`` is the entry index, the burst is

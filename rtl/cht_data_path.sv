@@ -105,6 +105,7 @@ module cht_data_path
   wb_idx_t                    wb_alloc_idx;
   line_addr_t                 wb_alloc_line;
   line_addr_t                 restored_line;
+  line_addr_t                 dec_line_r;
   logic                       wb_we;
   wb_idx_t                    wb_widx;
   line_data_t                 wb_wdata;
@@ -199,16 +200,21 @@ module cht_data_path
       .o_fill_done_err  (o_fill_done_err)
   );
 
-  // victim address, restored in the decision cycle
+  // victim address, from the unit's own copy of the decision
   cht_dp_restore u_restore (
+      .i_clk   (i_clk),
       .i_salt  (i_salt),
-      .i_bank  (i_dec.bank),
-      .i_victim(i_dec.victim),
-      .i_set   (i_dec.set),
+      .i_bank  (i_dec_nxt.bank),
+      .i_victim(i_dec_nxt.victim),
+      .i_set   (i_dec_nxt.set),
       .o_line  (restored_line)
   );
 
-  assign wb_alloc_line  = wb_restore ? restored_line : i_dec.req.line;
+  always_ff @(posedge i_clk) begin
+    dec_line_r <= i_dec_nxt.req.line;
+  end
+
+  assign wb_alloc_line  = wb_restore ? restored_line : dec_line_r;
   assign o_restore_idle = !wb_restore;
 
   // writeback buffer
@@ -252,6 +258,27 @@ module cht_data_path
   );
 
 `ifndef SYNTHESIS
+  // the restored line as the decision register and the present salts give it
+  salt_t      check_salt;
+  line_addr_t check_line;
+
+  always_comb begin
+    check_salt = i_salt[i_dec.victim.epoch][0];
+    for (int i = 1; i < R; i++) begin
+      if (i_dec.bank == bank_t'(i)) begin
+        check_salt = i_salt[i_dec.victim.epoch][i];
+      end
+    end
+    check_line = {
+      i_dec.victim.tag,
+      i_dec.set ^ check_salt.salt_right ^ toeplitz(i_dec.victim.tag, check_salt.ks)
+    };
+  end
+
+  a_restore_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wb_set_valid |-> (o_wb_set_line == (wb_restore ? check_line : i_dec.req.line)));
+
   // halves of each fill buffer slot written by memory beats since its last fill
   logic [MSHRS-1:0][1:0] beat_halves_r;
 

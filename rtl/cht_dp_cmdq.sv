@@ -14,7 +14,7 @@ module cht_dp_cmdq
 
     // commands
     /* verilator lint_off UNUSEDSIGNAL */
-    // tag and order fields of the decision are for other units
+    // tag and order fields are for other units, and the decision register is only checked
     input dec_t  i_dec_nxt,
     input dec_t  i_dec,
     input logic  i_mcmd_valid,
@@ -64,37 +64,47 @@ module cht_dp_cmdq
 
   typedef enum logic [1:0] {
     SRC_QUEUE,
-    SRC_DEC,
     SRC_MCMD,
-    SRC_DEC_NXT
+    SRC_DEC
   } source_e;
 
   // queue
   cmd_t                        queue_r         [DQ_DEPTH];
   logic       [  PTR_BITS-1:0] head_r;
   logic       [  PTR_BITS-1:0] tail_r;
-  logic       [  PTR_BITS-1:0] mcmd_ptr;
+  logic       [  PTR_BITS-1:0] dec_ptr;
   logic       [COUNT_BITS-1:0] count_r;
   logic       [COUNT_BITS-1:0] count_nxt;
-  logic       [COUNT_BITS-1:0] rsv_r;
-  logic       [COUNT_BITS-1:0] rsv_nxt;
-  logic       [COUNT_BITS-1:0] free_r;
   logic                        queue_empty;
   logic                        pop;
-  logic                        push_dec;
   logic                        push_mcmd;
+  logic                        push_dec;
 
-  // commands
-  cmd_t                        dec_cmd;
-  cmd_t                        dec_nxt_cmd;
+  // command slots
+  logic       [COUNT_BITS-1:0] free_r;
+  logic       [COUNT_BITS-1:0] free_base;
+  logic       [COUNT_BITS-1:0] free_nxt;
+  logic       [           1:0] release_r;
+  logic                        no_cmd;
+
+  // arrival registers
+  cmd_t                        nxt_cmd;
   cmd_t                        mcmd_cmd;
-  logic                        dec_pending;
-  logic                        dec_taken_r;
+  cmd_t                        dec_cmd_r;
+  cmd_t                        mcmd_r;
+  cmd_t                        dec_cmd;
+  logic                        wb_consume_r;
+  logic                        wb_alloc_r;
+  logic                        wb_restore_r;
 
   // issue
+  logic                        staged;
   cmd_t                        cand;
   source_e                     cand_source;
   logic                        cand_blocked;
+  logic                        cand_go;
+  logic                        nxt_blocked;
+  logic                        nxt_go;
   logic                        issue_go;
   logic                        ex_write_slot;
   logic                        fi_write_slot;
@@ -194,37 +204,35 @@ module cht_dp_cmdq
     return c;
   endfunction
 
-  // pipeline decisions
-  assign dec_cmd     = decode(i_dec, i_wb_alloc_idx);
-  assign dec_nxt_cmd = decode(i_dec_nxt, '0);
-
-  // writeback entry of the registered decision
-  always_comb begin
-    o_wb_consume = 1'b0;
-    o_wb_alloc   = 1'b0;
-    o_wb_restore = 1'b0;
-    if (i_dec.valid) begin
-      unique case (i_dec.kind)
+  // writeback entry taken by a decision: consume, allocate, restore
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [2:0] wb_use(input dec_t d);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [2:0] u;
+    u = '0;
+    if (d.valid) begin
+      unique case (d.kind)
         DEC_FILL, DEC_WALK: begin
-          o_wb_consume = 1'b1;
-          o_wb_alloc   = i_dec.victim_valid && i_dec.victim_dirty;
-          o_wb_restore = i_dec.victim_valid && i_dec.victim_dirty;
+          u[0] = 1'b1;
+          u[1] = d.victim_valid && d.victim_dirty;
+          u[2] = d.victim_valid && d.victim_dirty;
         end
         DEC_FILL_BYPASS: begin
-          o_wb_consume = 1'b1;
-          o_wb_alloc   = i_dec.victim_dirty || i_dec.line_dirty;
+          u[0] = 1'b1;
+          u[1] = d.victim_dirty || d.line_dirty;
         end
         default: begin
-          o_wb_consume = 1'b0;
+          u = '0;
         end
       endcase
     end
-  end
+    return u;
+  endfunction
 
   // mshr command
   always_comb begin
     mcmd_cmd            = '0;
-    mcmd_cmd.valid      = 1'b1;
+    mcmd_cmd.valid      = i_mcmd_valid;
     mcmd_cmd.entry      = i_mcmd.entry;
     mcmd_cmd.id         = i_mcmd.req.id;
     mcmd_cmd.len        = i_mcmd.req.len;
@@ -261,24 +269,49 @@ module cht_dp_cmdq
     endcase
   end
 
-  // candidates in age order: queue head, last cycle's decision, this cycle's MSHR command, this
-  // cycle's decision
+  assign nxt_cmd = decode(i_dec_nxt, '0);
+
+  // Commands that arrive are registered before they take part in the choice, so the choice and
+  // the queue see only registers. The decision being made skips this when nothing is waiting.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_cmd_r    <= '0;
+      mcmd_r       <= '0;
+      wb_consume_r <= 1'b0;
+      wb_alloc_r   <= 1'b0;
+      wb_restore_r <= 1'b0;
+    end else begin
+      dec_cmd_r                                <= nxt_cmd;
+      dec_cmd_r.valid                          <= nxt_cmd.valid && !nxt_go;
+      mcmd_r                                   <= mcmd_cmd;
+      {wb_restore_r, wb_alloc_r, wb_consume_r} <= wb_use(i_dec_nxt);
+    end
+  end
+
+  assign o_wb_consume = wb_consume_r;
+  assign o_wb_alloc   = wb_alloc_r;
+  assign o_wb_restore = wb_restore_r;
+
+  // the writeback entry of the registered decision
+  always_comb begin
+    dec_cmd        = dec_cmd_r;
+    dec_cmd.wb_idx = i_wb_alloc_idx;
+  end
+
+  // candidates in age order: queue head, last cycle's MSHR command, last cycle's decision
   assign queue_empty = (count_r == '0);
-  assign dec_pending = dec_cmd.valid && !dec_taken_r;
+  assign staged      = !queue_empty || mcmd_r.valid || dec_cmd_r.valid;
 
   always_comb begin
     if (!queue_empty) begin
       cand        = queue_r[head_r];
       cand_source = SRC_QUEUE;
-    end else if (dec_pending) begin
-      cand        = dec_cmd;
-      cand_source = SRC_DEC;
-    end else if (i_mcmd_valid) begin
-      cand        = mcmd_cmd;
+    end else if (mcmd_r.valid) begin
+      cand        = mcmd_r;
       cand_source = SRC_MCMD;
     end else begin
-      cand        = dec_nxt_cmd;
-      cand_source = SRC_DEC_NXT;
+      cand        = dec_cmd;
+      cand_source = SRC_DEC;
     end
   end
 
@@ -292,64 +325,79 @@ module cht_dp_cmdq
                            (fi_r.valid && fi_r.array_write);
   assign any_fb_write = (ex_r.valid && ex_r.fb_write) || (fi_r.valid && fi_r.fb_write);
 
-  // commands that arrive in this cycle are checked against registered flags only, to keep their
-  // paths short
-  always_comb begin
-    if ((cand_source == SRC_MCMD) || (cand_source == SRC_DEC_NXT)) begin
-      cand_blocked = (cand.array_read && any_array_write) || (cand.fb_read && any_fb_write);
-    end else begin
-      cand_blocked = (cand.array_read && (co_write || ex_write_slot || fi_write_slot)) ||
-                     (cand.fb_read && (ex_write_entry || fi_write_entry));
-    end
-  end
+  assign cand_blocked = (cand.array_read && (co_write || ex_write_slot || fi_write_slot)) ||
+                        (cand.fb_read && (ex_write_entry || fi_write_entry));
+  assign cand_go = cand.valid && !cand_blocked;
 
-  assign issue_go  = cand.valid && !cand_blocked;
-  assign pop       = issue_go && (cand_source == SRC_QUEUE);
-  assign push_dec  = dec_pending && !(issue_go && (cand_source == SRC_DEC));
-  assign push_mcmd = i_mcmd_valid && !(issue_go && (cand_source == SRC_MCMD));
-  assign mcmd_ptr  = push_dec ? next_ptr(tail_r) : tail_r;
+  // The decision being made issues only when nothing older waits, the MSHR command of this
+  // cycle included. It is checked against stage flags only, to keep its path short.
+  assign nxt_blocked = (nxt_cmd.array_read && any_array_write) || (nxt_cmd.fb_read && any_fb_write);
+  assign nxt_go = !staged && !i_mcmd_valid && nxt_cmd.valid && !nxt_blocked;
+  assign issue_go = cand_go || nxt_go;
 
-  // queue storage
+  // queue, the MSHR command ahead of the decision
+  assign pop = cand_go && (cand_source == SRC_QUEUE);
+  assign push_mcmd = mcmd_r.valid && !(cand_go && (cand_source == SRC_MCMD));
+  assign push_dec = dec_cmd_r.valid && !(cand_go && (cand_source == SRC_DEC));
+  assign dec_ptr = push_mcmd ? next_ptr(tail_r) : tail_r;
+  assign count_nxt = count_r + COUNT_BITS'(push_mcmd) + COUNT_BITS'(push_dec) - COUNT_BITS'(pop);
+
   always_ff @(posedge i_clk) begin
-    if (push_dec) begin
-      queue_r[tail_r] <= dec_cmd;
-    end
     if (push_mcmd) begin
-      queue_r[mcmd_ptr] <= mcmd_cmd;
+      queue_r[tail_r] <= mcmd_r;
+    end
+    if (push_dec) begin
+      queue_r[dec_ptr] <= dec_cmd;
     end
   end
-
-  // pointers, counts and reservations
-  assign count_nxt = count_r + COUNT_BITS'(push_dec) + COUNT_BITS'(push_mcmd) - COUNT_BITS'(pop);
-  assign rsv_nxt   = rsv_r + COUNT_BITS'(i_issue) - COUNT_BITS'(i_dec.valid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r      <= '0;
-      tail_r      <= '0;
-      count_r     <= '0;
-      rsv_r       <= '0;
-      free_r      <= COUNT_BITS'(DQ_DEPTH);
-      dec_taken_r <= 1'b0;
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= '0;
     end else begin
       if (pop) begin
         head_r <= next_ptr(head_r);
       end
-      if (push_mcmd) begin
-        tail_r <= next_ptr(mcmd_ptr);
-      end else if (push_dec) begin
+      if (push_dec) begin
+        tail_r <= next_ptr(dec_ptr);
+      end else if (push_mcmd) begin
         tail_r <= next_ptr(tail_r);
       end
-      count_r     <= count_nxt;
-      rsv_r       <= rsv_nxt;
-      free_r      <= COUNT_BITS'(DQ_DEPTH) - count_nxt - rsv_nxt;
-      dec_taken_r <= issue_go && (cand_source == SRC_DEC_NXT);
+      count_r <= count_nxt;
+    end
+  end
+
+  // A slot is taken by an op's issue or an MSHR command and given back when the command issues
+  // or the decision needs none. Returns are counted a cycle late, which only delays them, so
+  // the inputs pass a single select before the register.
+  assign no_cmd    = i_dec_nxt.valid && !nxt_cmd.valid;
+  assign free_base = free_r + COUNT_BITS'(release_r);
+
+  always_comb begin
+    unique case ({
+      i_issue, i_mcmd_valid
+    })
+      2'b00:   free_nxt = free_base;
+      2'b11:   free_nxt = free_base - COUNT_BITS'(2);
+      default: free_nxt = free_base - COUNT_BITS'(1);
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r    <= COUNT_BITS'(DQ_DEPTH);
+      release_r <= '0;
+    end else begin
+      free_r    <= free_nxt;
+      release_r <= 2'(issue_go) + 2'(no_cmd);
     end
   end
 
   assign o_dq_free = free_r;
 
-  // a decision that bypassed the queue gets its writeback entry one stage later
+  // a decision that skipped the arrival register gets its writeback entry one stage later
   always_comb begin
     fi_nxt = ex_r;
     if (ex_from_nxt_r) begin
@@ -365,28 +413,28 @@ module cht_dp_cmdq
       co_r          <= '0;
       ex_from_nxt_r <= 1'b0;
     end else begin
-      ex_r          <= cand;
+      ex_r          <= staged ? cand : nxt_cmd;
       ex_r.valid    <= issue_go;
       fi_r          <= fi_nxt;
       co_r          <= fi_r;
-      ex_from_nxt_r <= issue_go && (cand_source == SRC_DEC_NXT);
+      ex_from_nxt_r <= nxt_go;
     end
   end
 
   // execute: the array is addressed from its own input registers, the fill buffer from ex_r
-  assign o_array_en     = co_write || (issue_go && cand.array_read);
-  assign o_array_we     = co_write;
-  assign o_array_addr   = co_write ? co_r.slot : cand.slot;
-  assign o_fb_re        = ex_r.valid && ex_r.fb_read;
-  assign o_fb_raddr     = ex_r.entry;
+  assign o_array_en = co_write || (cand_go && cand.array_read) || (nxt_go && nxt_cmd.array_read);
+  assign o_array_we = co_write;
+  assign o_array_addr = co_write ? co_r.slot : (staged ? cand.slot : nxt_cmd.slot);
+  assign o_fb_re = ex_r.valid && ex_r.fb_read;
+  assign o_fb_raddr = ex_r.entry;
 
   // collect
-  assign collect_line   = fi_r.from_fb ? i_fb_rdata : i_array_rdata;
-  assign o_wb_we        = fi_r.valid && fi_r.wb_write;
-  assign o_wb_widx      = fi_r.wb_idx;
-  assign o_wb_wdata     = collect_line;
+  assign collect_line = fi_r.from_fb ? i_fb_rdata : i_array_rdata;
+  assign o_wb_we = fi_r.valid && fi_r.wb_write;
+  assign o_wb_widx = fi_r.wb_idx;
+  assign o_wb_wdata = collect_line;
   assign o_wdb_rd_valid = fi_r.valid && fi_r.wdb_read;
-  assign o_wdb_rd_slot  = fi_r.wdb_slot;
+  assign o_wdb_rd_slot = fi_r.wdb_slot;
 
   always_ff @(posedge i_clk) begin
     if (fi_r.valid) begin
@@ -422,35 +470,60 @@ module cht_dp_cmdq
   end
 
 `ifndef SYNTHESIS
-  a_queue_bound :
+  // reservations whose decision is still to come, and the decision that issued on arrival
+  logic [COUNT_BITS-1:0] rsv_r;
+  logic                  nxt_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsv_r       <= '0;
+      nxt_taken_r <= 1'b0;
+    end else begin
+      rsv_r       <= rsv_r + COUNT_BITS'(i_issue) - COUNT_BITS'(i_dec_nxt.valid);
+      nxt_taken_r <= nxt_go;
+    end
+  end
+
+  a_slot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((COUNT_BITS + 1)'(count_r) + (COUNT_BITS + 1)'(rsv_r)) <= (COUNT_BITS + 1)'(DQ_DEPTH));
+    (COUNT_BITS + 2)'(DQ_DEPTH) - (COUNT_BITS + 2)'(free_r) == (COUNT_BITS + 2)'(rsv_r) +
+      (COUNT_BITS + 2)'(count_r) + (COUNT_BITS + 2)'(mcmd_r.valid) +
+      (COUNT_BITS + 2)'(dec_cmd_r.valid) + (COUNT_BITS + 2)'(release_r));
   a_queue_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((COUNT_BITS + 1)'(count_r) + (COUNT_BITS + 1)'(push_dec) + (COUNT_BITS + 1)'(push_mcmd))
       <= (COUNT_BITS + 1)'(DQ_DEPTH) + (COUNT_BITS + 1)'(pop));
   a_rsv_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec.valid |-> (rsv_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_nxt.valid |-> (rsv_r != '0));
   a_issue_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> (o_dq_free != '0));
   a_mcmd_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mcmd_valid |-> (o_dq_free >= COUNT_BITS'(2)));
-  a_free_count :
+  a_dec_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_cmd_r.valid |-> (decode(
+      i_dec, i_wb_alloc_idx
+  ) == dec_cmd));
+  a_dec_copy_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nxt_taken_r |-> (ex_r.valid && (decode(
+      i_dec, '0
+  ) == ex_r)));
+  a_wb_use_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dq_free == COUNT_BITS'(DQ_DEPTH) - count_r - rsv_r);
+    {o_wb_restore, o_wb_alloc, o_wb_consume} == wb_use(
+      i_dec
+  ));
+  a_one_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cand_go && nxt_go));
+  a_nxt_only_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    nxt_go |-> (queue_empty && !mcmd_r.valid && !dec_cmd_r.valid && !i_mcmd_valid));
   a_array_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(co_write && issue_go && cand.array_read));
+    !(co_write && ((cand_go && cand.array_read) || (nxt_go && nxt_cmd.array_read))));
   a_fb_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_fb_we && o_fb_re && (o_fb_waddr == o_fb_raddr)));
-  a_dec_follows_nxt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dec_taken_r |-> (dec_cmd.valid && (dec_cmd.slot == ex_r.slot)));
-  a_bypass_only_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue_go && (cand_source != SRC_QUEUE) |-> queue_empty);
   a_write_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     co_write |-> !(ex_r.valid && ex_r.array_read && (ex_r.slot == co_r.slot)));

@@ -1,17 +1,27 @@
 module cht_dp_restore
   import cht_pkg::*;
 (
-    input  salt_t      [1:0][R-1:0] i_salt,
+    input logic i_clk,
+
+    // salts by epoch value and bank
+    input salt_t [1:0][R-1:0] i_salt,
+
+    // victim of the decision being made
     /* verilator lint_off UNUSEDSIGNAL */
     // the bank is a single value when R is 1, and the owner plays no part in the address
-    input  bank_t                   i_bank,
-    input  tag_entry_t              i_victim,
+    input bank_t      i_bank,
+    input tag_entry_t i_victim,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  index_t                  i_set,
-    output line_addr_t              o_line
+    input index_t     i_set,
+
+    // victim line of the registered decision
+    output line_addr_t o_line
 );
 
   salt_t  salt;
+  salt_t  salt_r;
+  tag_t   tag_r;
+  index_t set_r;
   index_t hash;
 
   // salts of the victim's own epoch and bank
@@ -24,12 +34,20 @@ module cht_dp_restore
     end
   end
 
+  // Copies of the decision register's fields, with the salt chosen ahead, so the hash starts
+  // from registers of this unit. The salts change only while the tag pipeline is idle.
+  always_ff @(posedge i_clk) begin
+    salt_r <= salt;
+    tag_r  <= i_victim.tag;
+    set_r  <= i_set;
+  end
+
   cht_hash u_hash (
-      .i_tag (i_victim.tag),
-      .i_ks  (salt.ks),
+      .i_tag (tag_r),
+      .i_ks  (salt_r.ks),
       .o_hash(hash)
   );
 
-  assign o_line = {i_victim.tag, i_set ^ salt.salt_right ^ hash};
+  assign o_line = {tag_r, set_r ^ salt_r.salt_right ^ hash};
 
 endmodule

@@ -41,11 +41,14 @@ module cht_ram_1rw_group_asap7 #(
     end
   end
 
+  // Address and write enable load every cycle, because the macros ignore them without a chip
+  // enable, and the write data loads with a write. The enable, which arrives late, then drives a
+  // single register.
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      tile_r  <= i_tile;
-      we_r    <= i_we;
-      row_r   <= i_row;
+    tile_r <= i_tile;
+    we_r   <= i_we;
+    row_r  <= i_row;
+    if (i_we) begin
       wdata_r <= i_wdata;
     end
   end

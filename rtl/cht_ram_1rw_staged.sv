@@ -47,9 +47,9 @@ module cht_ram_1rw_staged #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      we_r    <= i_we;
-      addr_r  <= i_addr;
+    we_r   <= i_we;
+    addr_r <= i_addr;
+    if (i_we) begin
       wdata_r <= i_wdata;
     end
   end
