@@ -438,12 +438,13 @@ Data array
 
 The data array wrapper (``cht_ram_1rw_staged``) holds the array command registers: enable, write enable, address and
 write data are registered at the end of stage I, and the read data is valid in stage F, two cycles after the command.
-The address and write enable registers load every cycle, because the macros ignore them without a chip enable, and the
-write data registers load with a write. The enable, which arrives late from ``dec_nxt``, then drives one register per
-group. In the ASAP7 mapping (``cht_ram_1rw_staged_asap7``) the registers are replicated per group of eight tile rows
+In the ASAP7 mapping (``cht_ram_1rw_staged_asap7``) the registers are replicated per group of eight tile rows
 (``cht_ram_1rw_group_asap7``), which is 16 fakeram7_256x256 macros for a 512-bit line. A copy has one enable register
 and a tile row select, decoded into the chip enables after the register, and each of its address and write enable bits
-drives 16 macro pins and each write data bit 8. The 2 MiB array has 16 groups and the 256 KiB array 2.
+drives 16 macro pins and each write data bit 8. The 2 MiB array has 16 groups and the 256 KiB array 2. A copy loads its
+address and write enable only for a command to its group and its write data only for a write to it. The copies
+therefore stay distinct through synthesis, and the enable, which arrives late from ``dec_nxt``, drives a few registers
+per group.
 
 Read data is collected in stage F. Each group registers a one-hot read select per tile row in the macro cycle and
 returns the AND-OR of its tiles' outputs, which is zero when another group was read. The groups' outputs are ORed into

@@ -10,7 +10,7 @@ module cht_ram_1rw_group_asap7 #(
     input logic i_clk,
     input logic i_rst_n,
 
-    // command for the next cycle
+    // command for the next cycle, enables already selected for this group
     input logic                      i_en,
     input logic [ TILE_SEL_BITS-1:0] i_tile,
     input logic                      i_we,
@@ -41,13 +41,14 @@ module cht_ram_1rw_group_asap7 #(
     end
   end
 
-  // Address and write enable load every cycle, because the macros ignore them without a chip
-  // enable, and the write data loads with a write. The enable, which arrives late, then drives a
-  // single register.
+  // A copy loads a command only for its own group and write data only for a write to it, so no
+  // two copies are alike and synthesis keeps each with its own fan-out.
   always_ff @(posedge i_clk) begin
-    tile_r <= i_tile;
-    we_r   <= i_we;
-    row_r  <= i_row;
+    if (i_en) begin
+      tile_r <= i_tile;
+      we_r   <= i_we;
+      row_r  <= i_row;
+    end
     if (i_we) begin
       wdata_r <= i_wdata;
     end

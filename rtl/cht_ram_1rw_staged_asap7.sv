@@ -46,13 +46,18 @@ module cht_ram_1rw_staged_asap7 #(
     localparam int unsigned TILE_SEL_BITS = (TILES > 1) ? $clog2(TILES) : 1;
 
     logic                     group_en;
+    logic                     group_we;
     logic [TILE_SEL_BITS-1:0] tile;
 
     if (GROUPS > 1) begin : g_many
-      assign group_en = i_en && (sel[SEL_BITS-1:GROUP_SEL_BITS] == (SEL_BITS - GROUP_SEL_BITS)'(g));
-      assign tile = TILE_SEL_BITS'(sel[GROUP_SEL_BITS-1:0]);
+      logic selected;
+      assign selected = (sel[SEL_BITS-1:GROUP_SEL_BITS] == (SEL_BITS - GROUP_SEL_BITS)'(g));
+      assign group_en = i_en && selected;
+      assign group_we = i_we && selected;
+      assign tile     = TILE_SEL_BITS'(sel[GROUP_SEL_BITS-1:0]);
     end else begin : g_one
       assign group_en = i_en;
+      assign group_we = i_we;
       assign tile     = TILE_SEL_BITS'(sel);
     end
 
@@ -65,7 +70,7 @@ module cht_ram_1rw_staged_asap7 #(
         .i_rst_n(i_rst_n),
         .i_en   (group_en),
         .i_tile (tile),
-        .i_we   (i_we),
+        .i_we   (group_we),
         .i_row  (row),
         .i_wdata(wdata_pad),
         .o_rdata(rdata_group[g])
