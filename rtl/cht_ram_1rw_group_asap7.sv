@@ -10,7 +10,7 @@ module cht_ram_1rw_group_asap7 #(
     input logic i_clk,
     input logic i_rst_n,
 
-    // command for the next cycle
+    // command for the next cycle, enables already selected for this group
     input logic                      i_en,
     input logic [ TILE_SEL_BITS-1:0] i_tile,
     input logic                      i_we,
@@ -41,11 +41,15 @@ module cht_ram_1rw_group_asap7 #(
     end
   end
 
+  // A copy loads a command only for its own group and write data only for a write to it, so no
+  // two copies are alike and synthesis keeps each with its own fan-out.
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      tile_r  <= i_tile;
-      we_r    <= i_we;
-      row_r   <= i_row;
+      tile_r <= i_tile;
+      we_r   <= i_we;
+      row_r  <= i_row;
+    end
+    if (i_we) begin
       wdata_r <= i_wdata;
     end
   end
