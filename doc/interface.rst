@@ -125,10 +125,11 @@ Admission is round-robin over the domains in index order, with the queues of err
 has a turn of up to ``WEIGHT`` admissions (a weight of 0 counts as 1). A domain keeps its turn while it has a ready
 request and has used less than its weight. When it has no ready request the turn passes to the next domain that has
 one. When a domain has a ready request but a shared resource holds it back, it keeps its turn, and the slot goes to the
-next domain whose request can be admitted without ending that turn. A slot is never left idle while any request can be
-admitted. Among domains that always have a ready request, admissions over any 16 rounds or more split in proportion to
-their weights within 10%. ``MSHR_IN_USE`` counts an admission one cycle after it, and a read returns the count of the cycle before its access
-phase.
+next domain whose request can be admitted without ending that turn. An admission taken in another domain's turn counts
+in the admitting domain's own next turn, and a turn that such admissions already fill is skipped while another domain
+can start one. A slot is never left idle while any request can be admitted. Among domains that always have a ready
+request, admissions over any 16 rounds or more split in proportion to their weights within 10%. ``MSHR_IN_USE`` counts
+an admission one cycle after it, and a read returns the count of the cycle before its access phase.
 
 Erroneous requests use no MSHR token and never change any domain's ``MSHR_IN_USE``, ``OCCUPANCY``, ``HIT_COUNT`` or
 ``MISS_COUNT``. At most ``ERR_ALLOWANCE`` (2) of them are admitted with their responses not yet in the R or B queue,

@@ -85,6 +85,24 @@ Requests wait in ingress queues, one per domain and direction with ``INGRESS_DEP
 for erroneous requests with 2 entries (``cht_up_queue``). A write enters its queue at the AW handshake and becomes ready
 when its last data beat has arrived.
 
+A queue keeps in flops only the fields that the guard, the order table updates and admission read every cycle. The rest
+of the request is written at the handshake into a ``cht_ram_1r1w`` per direction, one row per queue entry, and the head's
+copy is held in a register per queue.
+
+=================================== =======================================================================
+Field                               Held in
+=================================== =======================================================================
+valid, ID                           flops per entry (same-ID guard, slot hand-over at admission)
+order slot, join flag               flops per entry (slot hand-over, entries freed)
+write data slot                     flops per entry of the write queues (data complete at the head)
+line, first half, AxLEN, domain     a RAM row per entry, and the head register of each queue
+=================================== =======================================================================
+
+A push into an empty queue, or into a queue whose only entry leaves in that cycle, loads the head register directly. A
+pop that leaves a second entry reads that entry's row, and in the next cycle the head is taken from the RAM output and
+loaded into the register. Only one queue pops a cycle, so each RAM has one read and one write a cycle, and the read never
+addresses the row written in the same cycle.
+
 Order table
 ~~~~~~~~~~~
 
@@ -126,9 +144,17 @@ A head is *own-ready* when it is ready by its domain's conditions (token or erro
 *eligible* when the shared conditions hold as well (a global entry and response space for its direction). The turn
 register names a participant and counts its admissions in the turn. The turn is kept while its holder is own-ready and
 below its weight. The grant goes to the turn holder when it is eligible and otherwise to the next eligible participant
-after it, which does not count against that participant's weight. When the turn is not kept, it passes to the next
-own-ready participant, which starts its count at one when it is also the one granted. A participant with both a read
+after it. Such a borrowed slot is counted for that participant in a register of its own (saturating at 15), and that
+count starts the participant's next turn. A participant whose count has reached its weight is *spent*. When the turn is
+not kept, it passes to the next own-ready participant that is not spent (to a spent one only when every own-ready
+participant is spent), and each spent own-ready participant passed over on the way pays one weight from its count. The
+new holder's count starts at its borrowed count, plus one when it is also the one granted, and its borrowed count is
+cleared. The grant at a turn change prefers eligible participants that are not spent. A participant with both a read
 and a write eligible alternates between them.
+
+The borrowed count keeps the split by weight when a domain is often held back by response space only. Without it, every
+slot that a writing domain cannot take while the B queue is used up would go to the domains after it at no cost to their
+weights.
 
 Tag pipeline
 ------------

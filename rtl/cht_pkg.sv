@@ -155,6 +155,14 @@ package cht_pkg;
     order_slot_t order_slot;
   } req_t;
 
+  // request fields kept in the ingress queue RAM
+  typedef struct packed {
+    line_addr_t line;
+    logic       first_half;
+    logic [7:0] len;
+    owner_t     domain;
+  } ingress_data_t;
+
   // order ticket, the slot of the request's ID and its place in that ID's order
   typedef struct packed {
     order_slot_t slot;

@@ -49,6 +49,8 @@ module cht_up_admit
   logic [  PART_BITS-1:0]                  turn_r;
   logic [WEIGHT_BITS-1:0]                  used_r;
   logic [      PARTS-1:0]                  last_write_r;
+  logic [      PARTS-1:0][WEIGHT_BITS-1:0] borrowed_r;
+  logic [      PARTS-1:0][WEIGHT_BITS-1:0] borrowed_nxt;
 
   logic [      PARTS-1:0]                  in_flight;
   logic [      PARTS-1:0]                  token;
@@ -61,9 +63,16 @@ module cht_up_admit
   logic [      PARTS-1:0]                  wr_ok;
   logic [      PARTS-1:0]                  pick_write;
   logic [      PARTS-1:0]                  eligible;
+  logic [      PARTS-1:0]                  spent;
+  logic [      PARTS-1:0]                  fresh;
+  logic [      PARTS-1:0]                  fresh_eligible;
+  logic [      PARTS-1:0]                  passed;
   logic                                    keep;
   logic [  PART_BITS-1:0]                  next_turn;
   logic [  PART_BITS-1:0]                  next_eligible;
+  logic [  PART_BITS-1:0]                  holder;
+  logic [  WEIGHT_BITS:0]                  start_count;
+  logic [WEIGHT_BITS-1:0]                  start_used;
 
   logic                                    ret_valid;
   logic                                    ret_token;
@@ -119,29 +128,79 @@ module cht_up_admit
     end
   end
 
+  // Slots a participant takes in another participant's turn count in its own next turn. One whose
+  // count already covers its weight is spent, and its turn is skipped while another can start one.
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      spent[p] = (borrowed_r[p] >= weight[p]);
+    end
+  end
+
+  assign fresh = own & ~spent;
+  assign fresh_eligible = eligible & ~spent;
+
   // A participant keeps its turn while it is ready by its own conditions and has weight left.
   // When only the shared conditions hold it back, the slot goes to the next eligible participant
   // and the turn stays.
-  assign keep          = own[turn_r] && (used_r < weight[turn_r]);
-  assign next_turn     = next_after(own, turn_r);
-  assign next_eligible = next_after(eligible, turn_r);
+  assign keep = own[turn_r] && (used_r < weight[turn_r]);
+  assign next_turn = next_after((fresh != '0) ? fresh : own, turn_r);
+  assign next_eligible = next_after((fresh_eligible != '0) ? fresh_eligible : eligible, turn_r);
 
-  assign o_valid       = |eligible;
-  assign o_part        = (keep && eligible[turn_r]) ? turn_r : next_eligible;
-  assign o_is_write    = pick_write[o_part];
+  assign o_valid = |eligible;
+  assign o_part = (keep && eligible[turn_r]) ? turn_r : next_eligible;
+  assign o_is_write = pick_write[o_part];
+  assign holder = keep ? turn_r : next_turn;
+
+  // participants the turn passes over on its way to the next one
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      if (turn_r < next_turn) begin
+        passed[p] = (PART_BITS'(p) > turn_r) && (PART_BITS'(p) < next_turn);
+      end else begin
+        passed[p] = (PART_BITS'(p) > turn_r) || (PART_BITS'(p) < next_turn);
+      end
+    end
+  end
+
+  // The new holder's turn takes up to a weight of its borrowed slots and its own grant, and the
+  // rest carries over. A spent participant passed over pays a weight.
+  always_comb begin
+    start_count = (WEIGHT_BITS + 1)'(borrowed_r[next_turn]) + (WEIGHT_BITS + 1)'(o_part == next_turn);
+    start_used  = (start_count > (WEIGHT_BITS + 1)'(weight[next_turn])) ?
+        weight[next_turn] : start_count[WEIGHT_BITS-1:0];
+  end
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      logic [WEIGHT_BITS:0] count;
+      count = (WEIGHT_BITS + 1)'(borrowed_r[p]);
+      if (!keep && passed[p] && own[p] && spent[p]) begin
+        count = count - (WEIGHT_BITS + 1)'(weight[p]);
+      end
+      if (!keep && (PART_BITS'(p) == next_turn)) begin
+        count = start_count - (WEIGHT_BITS + 1)'(start_used);
+      end
+      if ((PART_BITS'(p) == o_part) && (o_part != holder)) begin
+        count = count + 1'b1;
+      end
+      borrowed_nxt[p] = count[WEIGHT_BITS] ? '1 : count[WEIGHT_BITS-1:0];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       turn_r       <= '0;
       used_r       <= '0;
       last_write_r <= '0;
+      borrowed_r   <= '0;
     end else if (i_issue) begin
       last_write_r[o_part] <= o_is_write;
+      borrowed_r           <= borrowed_nxt;
       if (keep) begin
         used_r <= used_r + WEIGHT_BITS'(o_part == turn_r);
       end else begin
         turn_r <= next_turn;
-        used_r <= WEIGHT_BITS'(o_part == next_turn);
+        used_r <= start_used;
       end
     end
   end

@@ -98,84 +98,106 @@ module cht_up_port
   localparam logic [PART_BITS-1:0] ERR_PART = PART_BITS'(DOMAINS);
   localparam int unsigned ERR_DEPTH = 2;
   localparam int unsigned ERR_COUNT_BITS = $clog2(ERR_DEPTH + 1);
+  localparam int unsigned ENTRY_BITS = $clog2(INGRESS_DEPTH);
+  localparam int unsigned ROWS = PARTS * INGRESS_DEPTH;
 
-  logic                                                port_open;
+  logic                                                  port_open;
 
-  logic                                                ar_error;
-  logic                                                ar_first_half;
-  owner_t                                              ar_domain;
-  logic        [     PART_BITS-1:0]                    ar_part;
-  logic                                                ar_order_ok;
-  logic                                                ar_join;
-  order_slot_t                                         ar_join_slot;
-  logic                                                ar_accept;
-  req_t                                                ar_req;
+  logic                                                  ar_error;
+  logic                                                  ar_first_half;
+  owner_t                                                ar_domain;
+  logic          [     PART_BITS-1:0]                    ar_part;
+  logic                                                  ar_order_ok;
+  logic                                                  ar_join;
+  order_slot_t                                           ar_join_slot;
+  logic                                                  ar_accept;
+  ingress_data_t                                         ar_data;
+  order_slot_t                                           ar_slot;
 
-  logic                                                aw_error;
-  logic                                                aw_first_half;
-  owner_t                                              aw_domain;
-  logic        [     PART_BITS-1:0]                    aw_part;
-  logic                                                aw_order_ok;
-  logic                                                aw_join;
-  order_slot_t                                         aw_join_slot;
-  logic                                                aw_accept;
-  req_t                                                aw_req;
+  logic                                                  aw_error;
+  logic                                                  aw_first_half;
+  owner_t                                                aw_domain;
+  logic          [     PART_BITS-1:0]                    aw_part;
+  logic                                                  aw_order_ok;
+  logic                                                  aw_join;
+  order_slot_t                                           aw_join_slot;
+  logic                                                  aw_accept;
+  ingress_data_t                                         aw_data;
+  order_slot_t                                           aw_slot;
+  wdb_idx_t                                              aw_wdb_slot;
 
-  logic                                                slot_avail;
-  wdb_idx_t                                            alloc_slot;
-  logic                                                w_order_full;
-  logic        [     WDB_SLOTS-1:0]                    slot_done;
-  logic        [     WDB_SLOTS-1:0]                    slot_full;
-  logic                                                error_w_done;
-  logic        [ERR_COUNT_BITS-1:0]                    error_w_ready_r;
+  logic                                                  slot_avail;
+  wdb_idx_t                                              alloc_slot;
+  logic                                                  w_order_full;
+  logic          [     WDB_SLOTS-1:0]                    slot_done;
+  logic          [     WDB_SLOTS-1:0]                    slot_full;
+  logic                                                  error_w_done;
+  logic          [ERR_COUNT_BITS-1:0]                    error_w_ready_r;
 
-  logic        [         PARTS-1:0]                    rd_full;
-  logic        [         PARTS-1:0]                    rd_empty;
-  logic        [         PARTS-1:0]                    rd_pop;
-  req_t        [         PARTS-1:0]                    rd_head;
-  logic        [         PARTS-1:0]                    rd_join;
-  logic        [         PARTS-1:0][INGRESS_DEPTH-1:0] rd_queued;
-  axi_id_t     [         PARTS-1:0][INGRESS_DEPTH-1:0] rd_queued_id;
-  logic        [               1:0]                    rd_free_valid;
-  order_slot_t [               1:0]                    rd_free_slot;
-  logic        [         PARTS-1:0]                    wr_full;
-  logic        [         PARTS-1:0]                    wr_empty;
-  logic        [         PARTS-1:0]                    wr_pop;
-  req_t        [         PARTS-1:0]                    wr_head;
-  logic        [         PARTS-1:0]                    wr_join;
-  logic        [         PARTS-1:0][INGRESS_DEPTH-1:0] wr_queued;
-  axi_id_t     [         PARTS-1:0][INGRESS_DEPTH-1:0] wr_queued_id;
-  logic        [               1:0]                    wr_free_valid;
-  order_slot_t [               1:0]                    wr_free_slot;
+  logic          [         PARTS-1:0]                    rd_full;
+  logic          [         PARTS-1:0]                    rd_empty;
+  logic          [         PARTS-1:0]                    rd_pop;
+  axi_id_t       [         PARTS-1:0]                    rd_head_id;
+  order_slot_t   [         PARTS-1:0]                    rd_head_slot;
+  ingress_data_t [         PARTS-1:0]                    rd_head_data;
+  logic          [         PARTS-1:0]                    rd_refill;
+  logic          [         PARTS-1:0]                    rd_ram_read;
+  logic          [         PARTS-1:0][   ENTRY_BITS-1:0] rd_ram_index;
+  logic          [         PARTS-1:0][   ENTRY_BITS-1:0] rd_tail;
+  ingress_data_t                                         rd_ram_data;
+  logic          [         PARTS-1:0]                    rd_join;
+  logic          [         PARTS-1:0][INGRESS_DEPTH-1:0] rd_queued;
+  axi_id_t       [         PARTS-1:0][INGRESS_DEPTH-1:0] rd_queued_id;
+  logic          [               1:0]                    rd_free_valid;
+  order_slot_t   [               1:0]                    rd_free_slot;
+  logic          [         PARTS-1:0]                    wr_full;
+  logic          [         PARTS-1:0]                    wr_empty;
+  logic          [         PARTS-1:0]                    wr_pop;
+  axi_id_t       [         PARTS-1:0]                    wr_head_id;
+  order_slot_t   [         PARTS-1:0]                    wr_head_slot;
+  wdb_idx_t      [         PARTS-1:0]                    wr_head_wdb_slot;
+  ingress_data_t [         PARTS-1:0]                    wr_head_data;
+  logic          [         PARTS-1:0]                    wr_refill;
+  logic          [         PARTS-1:0]                    wr_ram_read;
+  logic          [         PARTS-1:0][   ENTRY_BITS-1:0] wr_ram_index;
+  logic          [         PARTS-1:0][   ENTRY_BITS-1:0] wr_tail;
+  ingress_data_t                                         wr_ram_data;
+  logic          [         PARTS-1:0]                    wr_join;
+  logic          [         PARTS-1:0][INGRESS_DEPTH-1:0] wr_queued;
+  axi_id_t       [         PARTS-1:0][INGRESS_DEPTH-1:0] wr_queued_id;
+  logic          [               1:0]                    wr_free_valid;
+  order_slot_t   [               1:0]                    wr_free_slot;
 
-  logic        [         PARTS-1:0]                    rd_part_free;
-  order_slot_t [         PARTS-1:0]                    rd_part_slot;
-  logic        [         PARTS-1:0]                    wr_part_free;
-  order_slot_t [         PARTS-1:0]                    wr_part_slot;
-  logic        [         PARTS-1:0]                    rd_admit_here;
-  logic        [         PARTS-1:0]                    wr_admit_here;
-  logic        [         PARTS-1:0]                    rd_after;
-  logic        [         PARTS-1:0]                    wr_after;
-  logic        [         PARTS-1:0]                    rd_order_ok;
-  logic        [         PARTS-1:0]                    wr_order_ok;
-  order_slot_t [         PARTS-1:0]                    rd_slot;
-  order_slot_t [         PARTS-1:0]                    wr_slot;
+  logic          [         PARTS-1:0]                    rd_part_free;
+  order_slot_t   [         PARTS-1:0]                    rd_part_slot;
+  logic          [         PARTS-1:0]                    wr_part_free;
+  order_slot_t   [         PARTS-1:0]                    wr_part_slot;
+  logic          [         PARTS-1:0]                    rd_admit_here;
+  logic          [         PARTS-1:0]                    wr_admit_here;
+  logic          [         PARTS-1:0]                    rd_after;
+  logic          [         PARTS-1:0]                    wr_after;
+  logic          [         PARTS-1:0]                    rd_order_ok;
+  logic          [         PARTS-1:0]                    wr_order_ok;
+  order_slot_t   [         PARTS-1:0]                    rd_slot;
+  order_slot_t   [         PARTS-1:0]                    wr_slot;
 
-  logic        [         PARTS-1:0]                    rd_ready;
-  logic        [         PARTS-1:0]                    wr_ready;
-  logic        [     PART_BITS-1:0]                    win_part;
-  logic                                                win_write;
-  req_t                                                win_rd_req;
-  req_t                                                win_wr_req;
-  logic                                                win_alloc;
+  logic          [         PARTS-1:0]                    rd_ready;
+  logic          [         PARTS-1:0]                    wr_ready;
+  logic          [     PART_BITS-1:0]                    win_part;
+  logic                                                  win_write;
+  ingress_data_t                                         win_rd_data;
+  ingress_data_t                                         win_wr_data;
+  req_t                                                  win_rd_req;
+  req_t                                                  win_wr_req;
+  logic                                                  win_alloc;
 
-  logic                                                admit_valid_r;
-  logic                                                admit_write_r;
-  logic        [     PART_BITS-1:0]                    admit_part_r;
-  logic                                                admit_alloc_r;
-  axi_id_t                                             admit_id_r;
-  order_slot_t                                         admit_slot_r;
-  logic                                                pipe_done;
+  logic                                                  admit_valid_r;
+  logic                                                  admit_write_r;
+  logic          [     PART_BITS-1:0]                    admit_part_r;
+  logic                                                  admit_alloc_r;
+  axi_id_t                                               admit_id_r;
+  order_slot_t                                           admit_slot_r;
+  logic                                                  pipe_done;
 
   assign port_open = i_rst_n && i_init_done;
 
@@ -204,19 +226,14 @@ module cht_up_port
       .o_ok       (ar_order_ok)
   );
 
-  always_comb begin
-    ar_req            = '0;
-    ar_req.is_error   = ar_error;
-    ar_req.line       = i_s_araddr[PA_BITS-1:OFFSET_BITS];
-    ar_req.first_half = ar_first_half;
-    ar_req.len        = i_s_arlen;
-    ar_req.id         = i_s_arid;
-    ar_req.domain     = ar_domain;
-    ar_req.order_slot = ar_join ? ar_join_slot : '0;
-  end
+  assign ar_data.line       = i_s_araddr[PA_BITS-1:OFFSET_BITS];
+  assign ar_data.first_half = ar_first_half;
+  assign ar_data.len        = i_s_arlen;
+  assign ar_data.domain     = ar_domain;
+  assign ar_slot            = ar_join ? ar_join_slot : '0;
 
-  assign o_s_arready = port_open && ar_order_ok && !rd_full[ar_part];
-  assign ar_accept   = i_s_arvalid && o_s_arready;
+  assign o_s_arready        = port_open && ar_order_ok && !rd_full[ar_part];
+  assign ar_accept          = i_s_arvalid && o_s_arready;
 
   // write address
   cht_up_check u_aw_check (
@@ -243,18 +260,12 @@ module cht_up_port
       .o_ok       (aw_order_ok)
   );
 
-  always_comb begin
-    aw_req            = '0;
-    aw_req.is_write   = 1'b1;
-    aw_req.is_error   = aw_error;
-    aw_req.line       = i_s_awaddr[PA_BITS-1:OFFSET_BITS];
-    aw_req.first_half = aw_first_half;
-    aw_req.len        = i_s_awlen;
-    aw_req.id         = i_s_awid;
-    aw_req.domain     = aw_domain;
-    aw_req.wdb_slot   = aw_error ? '0 : alloc_slot;
-    aw_req.order_slot = aw_join ? aw_join_slot : '0;
-  end
+  assign aw_data.line = i_s_awaddr[PA_BITS-1:OFFSET_BITS];
+  assign aw_data.first_half = aw_first_half;
+  assign aw_data.len = i_s_awlen;
+  assign aw_data.domain = aw_domain;
+  assign aw_slot = aw_join ? aw_join_slot : '0;
+  assign aw_wdb_slot = aw_error ? '0 : alloc_slot;
 
   assign o_s_awready = port_open && aw_order_ok && !wr_full[aw_part] && !w_order_full
                     && (aw_error || slot_avail);
@@ -300,84 +311,147 @@ module cht_up_port
   // ingress queues
   for (genvar p = 0; p < PARTS; p++) begin : g_queue
     localparam int unsigned DEPTH = (p == DOMAINS) ? ERR_DEPTH : INGRESS_DEPTH;
+    localparam int unsigned PTR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-    logic    [DEPTH-1:0] rd_valid;
-    axi_id_t [DEPTH-1:0] rd_id;
-    logic    [DEPTH-1:0] wr_valid;
-    axi_id_t [DEPTH-1:0] wr_id;
+    logic     [   DEPTH-1:0] rd_valid;
+    axi_id_t  [   DEPTH-1:0] rd_id;
+    logic     [PTR_BITS-1:0] rd_tail_ptr;
+    logic     [PTR_BITS-1:0] rd_index;
+    // a read carries no write data slot
+    /* verilator lint_off UNUSEDSIGNAL */
+    wdb_idx_t                rd_wdb_slot;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic     [   DEPTH-1:0] wr_valid;
+    axi_id_t  [   DEPTH-1:0] wr_id;
+    logic     [PTR_BITS-1:0] wr_tail_ptr;
+    logic     [PTR_BITS-1:0] wr_index;
 
     cht_up_queue #(
-        .DEPTH(DEPTH)
+        .DEPTH(DEPTH),
+        .WRITE(1'b0)
     ) u_rd_queue (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_push       (ar_accept && (ar_part == PART_BITS'(p))),
-        .i_data       (ar_req),
-        .i_join       (ar_join),
-        .o_full       (rd_full[p]),
-        .i_pop        (rd_pop[p]),
-        .o_empty      (rd_empty[p]),
-        .o_head       (rd_head[p]),
-        .o_head_join  (rd_join[p]),
-        .o_valid      (rd_valid),
-        .o_id         (rd_id),
-        .i_admit_valid(rd_admit_here[p]),
-        .i_admit_id   (admit_id_r),
-        .i_admit_slot (admit_slot_r),
-        .i_free_valid (rd_free_valid),
-        .i_free_slot  (rd_free_slot)
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_push         (ar_accept && (ar_part == PART_BITS'(p))),
+        .i_id           (i_s_arid),
+        .i_order_slot   (ar_slot),
+        .i_wdb_slot     ('0),
+        .i_data         (ar_data),
+        .i_join         (ar_join),
+        .o_full         (rd_full[p]),
+        .o_tail         (rd_tail_ptr),
+        .i_pop          (rd_pop[p]),
+        .o_empty        (rd_empty[p]),
+        .o_head_id      (rd_head_id[p]),
+        .o_head_slot    (rd_head_slot[p]),
+        .o_head_wdb_slot(rd_wdb_slot),
+        .o_head_join    (rd_join[p]),
+        .o_head_data    (rd_head_data[p]),
+        .o_head_refill  (rd_refill[p]),
+        .o_ram_read     (rd_ram_read[p]),
+        .o_ram_index    (rd_index),
+        .i_ram_data     (rd_ram_data),
+        .o_valid        (rd_valid),
+        .o_id           (rd_id),
+        .i_admit_valid  (rd_admit_here[p]),
+        .i_admit_id     (admit_id_r),
+        .i_admit_slot   (admit_slot_r),
+        .i_free_valid   (rd_free_valid),
+        .i_free_slot    (rd_free_slot)
     );
 
     cht_up_queue #(
-        .DEPTH(DEPTH)
+        .DEPTH(DEPTH),
+        .WRITE(1'b1)
     ) u_wr_queue (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_push       (aw_accept && (aw_part == PART_BITS'(p))),
-        .i_data       (aw_req),
-        .i_join       (aw_join),
-        .o_full       (wr_full[p]),
-        .i_pop        (wr_pop[p]),
-        .o_empty      (wr_empty[p]),
-        .o_head       (wr_head[p]),
-        .o_head_join  (wr_join[p]),
-        .o_valid      (wr_valid),
-        .o_id         (wr_id),
-        .i_admit_valid(wr_admit_here[p]),
-        .i_admit_id   (admit_id_r),
-        .i_admit_slot (admit_slot_r),
-        .i_free_valid (wr_free_valid),
-        .i_free_slot  (wr_free_slot)
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_push         (aw_accept && (aw_part == PART_BITS'(p))),
+        .i_id           (i_s_awid),
+        .i_order_slot   (aw_slot),
+        .i_wdb_slot     (aw_wdb_slot),
+        .i_data         (aw_data),
+        .i_join         (aw_join),
+        .o_full         (wr_full[p]),
+        .o_tail         (wr_tail_ptr),
+        .i_pop          (wr_pop[p]),
+        .o_empty        (wr_empty[p]),
+        .o_head_id      (wr_head_id[p]),
+        .o_head_slot    (wr_head_slot[p]),
+        .o_head_wdb_slot(wr_head_wdb_slot[p]),
+        .o_head_join    (wr_join[p]),
+        .o_head_data    (wr_head_data[p]),
+        .o_head_refill  (wr_refill[p]),
+        .o_ram_read     (wr_ram_read[p]),
+        .o_ram_index    (wr_index),
+        .i_ram_data     (wr_ram_data),
+        .o_valid        (wr_valid),
+        .o_id           (wr_id),
+        .i_admit_valid  (wr_admit_here[p]),
+        .i_admit_id     (admit_id_r),
+        .i_admit_slot   (admit_slot_r),
+        .i_free_valid   (wr_free_valid),
+        .i_free_slot    (wr_free_slot)
     );
 
     assign rd_queued[p] = INGRESS_DEPTH'(rd_valid);
     assign rd_queued_id[p] = (INGRESS_DEPTH * ID_BITS)'(rd_id);
     assign wr_queued[p] = INGRESS_DEPTH'(wr_valid);
     assign wr_queued_id[p] = (INGRESS_DEPTH * ID_BITS)'(wr_id);
+    assign rd_tail[p] = ENTRY_BITS'(rd_tail_ptr);
+    assign rd_ram_index[p] = ENTRY_BITS'(rd_index);
+    assign wr_tail[p] = ENTRY_BITS'(wr_tail_ptr);
+    assign wr_ram_index[p] = ENTRY_BITS'(wr_index);
 
     // order slot of each head, the queue takes the slot of an admission in flight a cycle late
     assign rd_admit_here[p] = admit_valid_r && !admit_write_r && (admit_part_r == PART_BITS'(p));
     assign wr_admit_here[p] = admit_valid_r && admit_write_r && (admit_part_r == PART_BITS'(p));
-    assign rd_after[p] = rd_admit_here[p] && (admit_id_r == rd_head[p].id);
-    assign wr_after[p] = wr_admit_here[p] && (admit_id_r == wr_head[p].id);
+    assign rd_after[p] = rd_admit_here[p] && (admit_id_r == rd_head_id[p]);
+    assign wr_after[p] = wr_admit_here[p] && (admit_id_r == wr_head_id[p]);
     assign rd_order_ok[p] = rd_after[p] || rd_join[p] || rd_part_free[p];
     assign wr_order_ok[p] = wr_after[p] || wr_join[p] || wr_part_free[p];
-    assign rd_slot[p] = rd_after[p] ? admit_slot_r : rd_join[p] ? rd_head[p].order_slot :
-        rd_part_slot[p];
-    assign wr_slot[p] = wr_after[p] ? admit_slot_r : wr_join[p] ? wr_head[p].order_slot :
-        wr_part_slot[p];
+    assign rd_slot[p] = rd_after[p] ? admit_slot_r : rd_join[p] ? rd_head_slot[p] : rd_part_slot[p];
+    assign wr_slot[p] = wr_after[p] ? admit_slot_r : wr_join[p] ? wr_head_slot[p] : wr_part_slot[p];
 
     // a write head waits for its last data beat
     assign rd_ready[p] = !rd_empty[p] && rd_order_ok[p];
     if (p == DOMAINS) begin : g_error
       assign wr_ready[p] = !wr_empty[p] && wr_order_ok[p] && (error_w_ready_r != '0);
     end else begin : g_domain
-      assign wr_ready[p] = !wr_empty[p] && wr_order_ok[p] && slot_done[wr_head[p].wdb_slot];
+      assign wr_ready[p] = !wr_empty[p] && wr_order_ok[p] && slot_done[wr_head_wdb_slot[p]];
     end
 
     assign rd_pop[p] = i_new_issue && !win_write && (win_part == PART_BITS'(p));
     assign wr_pop[p] = i_new_issue && win_write && (win_part == PART_BITS'(p));
   end
+
+  // Queued request data, one row per entry. A push writes its row, and a pop that leaves
+  // a second entry reads that entry's row into its queue head.
+  cht_ram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH($bits(ingress_data_t))
+  ) u_rd_ram (
+      .i_clk  (i_clk),
+      .i_re   (|rd_ram_read),
+      .i_raddr({win_part, rd_ram_index[win_part]}),
+      .o_rdata(rd_ram_data),
+      .i_we   (ar_accept),
+      .i_waddr({ar_part, rd_tail[ar_part]}),
+      .i_wdata(ar_data)
+  );
+
+  cht_ram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH($bits(ingress_data_t))
+  ) u_wr_ram (
+      .i_clk  (i_clk),
+      .i_re   (|wr_ram_read),
+      .i_raddr({win_part, wr_ram_index[win_part]}),
+      .o_rdata(wr_ram_data),
+      .i_we   (aw_accept),
+      .i_waddr({aw_part, wr_tail[aw_part]}),
+      .i_wdata(aw_data)
+  );
 
   // per-id order tables
   assign pipe_done = i_dec.valid && ((i_dec.kind == DEC_HIT) || (i_dec.kind == DEC_ERR));
@@ -443,12 +517,31 @@ module cht_up_port
       .i_release_domain(i_release_domain)
   );
 
-  // winner request, full_line known once the data is complete
+  // winner request, full_line known once the data is complete; only an erroneous request needs
+  // its domain from the queue
+  assign win_rd_data = rd_refill[win_part] ? rd_ram_data : rd_head_data[win_part];
+  assign win_wr_data = wr_refill[win_part] ? wr_ram_data : wr_head_data[win_part];
+
   always_comb begin
-    win_rd_req            = rd_head[win_part];
+    win_rd_req            = '0;
+    win_rd_req.is_error   = (win_part == ERR_PART);
+    win_rd_req.line       = win_rd_data.line;
+    win_rd_req.first_half = win_rd_data.first_half;
+    win_rd_req.len        = win_rd_data.len;
+    win_rd_req.id         = rd_head_id[win_part];
+    win_rd_req.domain     = win_rd_req.is_error ? win_rd_data.domain : owner_t'(win_part);
     win_rd_req.order_slot = rd_slot[win_part];
-    win_wr_req            = wr_head[win_part];
-    win_wr_req.full_line  = !win_wr_req.is_error && slot_full[win_wr_req.wdb_slot];
+
+    win_wr_req            = '0;
+    win_wr_req.is_write   = 1'b1;
+    win_wr_req.is_error   = (win_part == ERR_PART);
+    win_wr_req.line       = win_wr_data.line;
+    win_wr_req.first_half = win_wr_data.first_half;
+    win_wr_req.len        = win_wr_data.len;
+    win_wr_req.full_line  = !win_wr_req.is_error && slot_full[wr_head_wdb_slot[win_part]];
+    win_wr_req.id         = wr_head_id[win_part];
+    win_wr_req.domain     = win_wr_req.is_error ? win_wr_data.domain : owner_t'(win_part);
+    win_wr_req.wdb_slot   = wr_head_wdb_slot[win_part];
     win_wr_req.order_slot = wr_slot[win_part];
   end
 

@@ -2,20 +2,36 @@ module cht_up_queue
   import cht_pkg::*;
 #(
     parameter int unsigned DEPTH = INGRESS_DEPTH,
+    parameter bit WRITE = 1'b0,
     localparam int unsigned PTR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // push and pop, a joining request carries the slot of its id
-    input  logic i_push,
-    input  req_t i_data,
-    input  logic i_join,
-    output logic o_full,
-    input  logic i_pop,
-    output logic o_empty,
-    output req_t o_head,
-    output logic o_head_join,
+    input  logic                         i_push,
+    input  axi_id_t                      i_id,
+    input  order_slot_t                  i_order_slot,
+    input  wdb_idx_t                     i_wdb_slot,
+    input  ingress_data_t                i_data,
+    input  logic                         i_join,
+    output logic                         o_full,
+    output logic          [PTR_BITS-1:0] o_tail,
+    input  logic                         i_pop,
+    output logic                         o_empty,
+
+    // head fields examined by admission
+    output axi_id_t     o_head_id,
+    output order_slot_t o_head_slot,
+    output wdb_idx_t    o_head_wdb_slot,
+    output logic        o_head_join,
+
+    // head data, taken from the RAM output in the cycle after a refill
+    output ingress_data_t                o_head_data,
+    output logic                         o_head_refill,
+    output logic                         o_ram_read,
+    output logic          [PTR_BITS-1:0] o_ram_index,
+    input  ingress_data_t                i_ram_data,
 
     // queued ids for the channel guard
     output logic    [DEPTH-1:0] o_valid,
@@ -31,13 +47,20 @@ module cht_up_queue
     input order_slot_t [1:0] i_free_slot
 );
 
-  req_t    [   DEPTH-1:0] mem_r;
-  logic    [   DEPTH-1:0] join_r;
-  logic    [   DEPTH-1:0] valid_r;
-  logic    [PTR_BITS-1:0] head_r;
-  logic    [PTR_BITS-1:0] tail_r;
-  logic    [   DEPTH-1:0] repoint;
-  logic    [   DEPTH-1:0] unjoin;
+  axi_id_t       [   DEPTH-1:0] id_r;
+  order_slot_t   [   DEPTH-1:0] slot_r;
+  logic          [   DEPTH-1:0] join_r;
+  logic          [   DEPTH-1:0] valid_r;
+  logic          [PTR_BITS-1:0] head_r;
+  logic          [PTR_BITS-1:0] tail_r;
+  logic          [   DEPTH-1:0] repoint;
+  logic          [   DEPTH-1:0] unjoin;
+
+  ingress_data_t                data_r;
+  logic                         refill_r;
+  logic          [PTR_BITS-1:0] second;
+  logic                         head_load;
+  logic                         refill;
 
   function automatic logic [PTR_BITS-1:0] next_ptr(input logic [PTR_BITS-1:0] ptr);
     return (ptr == PTR_BITS'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -46,9 +69,9 @@ module cht_up_queue
   // order state updates
   always_comb begin
     for (int k = 0; k < DEPTH; k++) begin
-      repoint[k] = i_admit_valid && valid_r[k] && (mem_r[k].id == i_admit_id);
-      unjoin[k] = join_r[k] && ((i_free_valid[0] && (mem_r[k].order_slot == i_free_slot[0])) ||
-                                (i_free_valid[1] && (mem_r[k].order_slot == i_free_slot[1])));
+      repoint[k] = i_admit_valid && valid_r[k] && (id_r[k] == i_admit_id);
+      unjoin[k] = join_r[k] && ((i_free_valid[0] && (slot_r[k] == i_free_slot[0])) ||
+                                (i_free_valid[1] && (slot_r[k] == i_free_slot[1])));
     end
   end
 
@@ -91,25 +114,70 @@ module cht_up_queue
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < DEPTH; k++) begin
       if (repoint[k]) begin
-        mem_r[k].order_slot <= i_admit_slot;
+        slot_r[k] <= i_admit_slot;
       end
     end
     if (i_push) begin
-      mem_r[tail_r] <= i_data;
+      id_r[tail_r]   <= i_id;
+      slot_r[tail_r] <= i_order_slot;
     end
   end
 
-  assign o_head      = mem_r[head_r];
-  assign o_head_join = join_r[head_r];
-  assign o_empty     = !valid_r[head_r];
-  assign o_full      = valid_r[tail_r];
-  assign o_valid     = valid_r;
+  // write data slots
+  if (WRITE) begin : g_wdb
+    wdb_idx_t [DEPTH-1:0] wdb_slot_r;
 
-  always_comb begin
-    for (int k = 0; k < DEPTH; k++) begin
-      o_id[k] = mem_r[k].id;
+    always_ff @(posedge i_clk) begin
+      if (i_push) begin
+        wdb_slot_r[tail_r] <= i_wdb_slot;
+      end
+    end
+
+    assign o_head_wdb_slot = wdb_slot_r[head_r];
+  end else begin : g_no_wdb
+    // reads carry no write data slot
+    /* verilator lint_off UNUSEDSIGNAL */
+    wdb_idx_t unused_slot;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_slot     = i_wdb_slot;
+    assign o_head_wdb_slot = '0;
+  end
+
+  // Only the head's data is held in flops. A pop that leaves a second entry reads it from the
+  // RAM, and the head is the RAM output for one cycle while it is loaded.
+  assign second    = next_ptr(head_r);
+  assign head_load = i_push && (!valid_r[head_r] || (i_pop && !valid_r[second]));
+  assign refill    = i_pop && valid_r[second];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refill_r <= 1'b0;
+    end else begin
+      refill_r <= refill;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (head_load) begin
+      data_r <= i_data;
+    end else if (refill_r) begin
+      data_r <= i_ram_data;
+    end
+  end
+
+  assign o_ram_read    = refill;
+  assign o_ram_index   = second;
+  assign o_head_data   = data_r;
+  assign o_head_refill = refill_r;
+
+  assign o_head_id     = id_r[head_r];
+  assign o_head_slot   = slot_r[head_r];
+  assign o_head_join   = join_r[head_r];
+  assign o_empty       = !valid_r[head_r];
+  assign o_full        = valid_r[tail_r];
+  assign o_tail        = tail_r;
+  assign o_valid       = valid_r;
+  assign o_id          = id_r;
 
 `ifndef SYNTHESIS
   a_no_overflow :
@@ -122,6 +190,21 @@ module cht_up_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_admit_valid |-> !(i_free_valid[0] && (i_free_slot[0] == i_admit_slot)) &&
       !(i_free_valid[1] && (i_free_slot[1] == i_admit_slot)));
+  a_refill_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill_r |-> !o_empty);
+
+  // every entry's data in flops, to check the head against
+  ingress_data_t [DEPTH-1:0] shadow_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_push) begin
+      shadow_r[tail_r] <= i_data;
+    end
+  end
+
+  a_head_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_empty |-> ((refill_r ? i_ram_data : data_r) == shadow_r[head_r]));
 `endif
 
 endmodule

@@ -91,6 +91,7 @@ module tb_up_admit;
   int reader_grants = 0;
   int writer_turns = 0;
   int writer_borrowed = 0;
+  int writer_debt = 0;
   bit shared_done = 0;
   int granted2 = -1;
   int last_dir[PARTS];
@@ -202,8 +203,9 @@ module tb_up_admit;
   end
 
   // The reader keeps its turn through cycles without R space: the writer then gets the slot, and
-  // gets a turn of its own only after three reader grants, so the reader has three grants for
-  // every writer turn.
+  // gets a turn of its own only after three reader grants. Each borrowed slot counts in the
+  // writer's next turn (up to the largest weight), so a writer that borrowed has that turn skipped
+  // and the reader starts another.
   always @(posedge clk) begin
     if (rst_n && issue2) granted2 = int'(part2);
     if (rst_n && !shared_done) begin
@@ -217,17 +219,24 @@ module tb_up_admit;
             errors++;
             $display("ERROR: reader granted without R space");
           end
-          reader_run++;
           reader_grants++;
-          if (reader_run > 3) begin
+          if (reader_run < 3) begin
+            reader_run++;
+          end else if (writer_debt > 0) begin
+            writer_debt--;
+            reader_run = 1;
+          end else begin
             errors++;
-            $display("ERROR: reader granted %0d times in one turn", reader_run);
+            $display("ERROR: reader granted %0d times in one turn", reader_run + 1);
           end
         end else if (int'(part2) == WRITER) begin
-          if (reader_run == 3) begin
+          if (reader_run == 3 && writer_debt == 0) begin
             writer_turns++;
             reader_run = 0;
           end else if (r_free2 == '0) begin
+            // a skipped writer turn pays one slot and the borrowed one adds it back
+            if (reader_run == 3) reader_run = 0;
+            else if (writer_debt < (1 << WEIGHT_BITS) - 1) writer_debt++;
             writer_borrowed++;
           end else begin
             errors++;
