@@ -196,9 +196,11 @@ writeback     ``wb_free > o_rsv_wb``
 data command  ``dq_free > o_issue``
 ============= ============================================================================
 
-The MSHR file reserves response space and a data command slot for target service only when the free count is at least
-3. That covers its own command, an arbiter reservation in the same cycle and the arbiter reservation still on its way,
-so both can reserve in one cycle without a combinational handshake. The decision of stage 5 reaches the arbiter only
+The MSHR file reserves response space for target service only when the free count is at least 3. That covers its own
+reservation, an arbiter reservation in the same cycle and the arbiter reservation still on its way, so both can reserve
+in one cycle without a combinational handshake. Its command reaches the data command queue a cycle after the
+reservation, behind an arbiter issue that the count may not show yet, so it needs at least 4 free command slots, and 5
+while the command of its previous pick is arriving. The decision of stage 5 reaches the arbiter only
 through registers (MSHR entry state, credit counts and the admission counters).
 
 No op issues while ``i_hold`` is set. No op issues in the cycle three after a FILL, because the FILL writes its tag row
@@ -309,6 +311,27 @@ not protected by these holds. They read the entry's state again at the decide st
 FILL issued in the meantime takes a WAIT, and one whose entry was closed allocates a new entry. A DRAIN entry is
 invisible to the line CAM.
 
+Target rows
+~~~~~~~~~~~
+
+The request fields of the targets (``mshr_target_t``) are kept in two 1R1W RAMs behind ``cht_ram_1r1w``, one for each
+reader. The target RAM has MSHRS x TARGETS rows, addressed by entry and target index, and is read for target service.
+The head RAM has one row per entry, holding target 0, and is read for REPLAY. The decision that allocates, holds, waits
+or merges writes its request into the target RAM, and into the head RAM when it is target 0, so there is one write a
+cycle. In the 256 KiB build the two RAMs are one fakeregfile_128x64 and one fakeregfile_32x46.
+
+Each entry keeps in flops what its request and due vectors need every cycle: the state, the line for the CAMs, the WAIT
+chain pointer, the writeback hazard bits, the target and served counts, the direction and order ticket of every target,
+and the error bit and domain of target 0 for a held push and for the release.
+
+The next target of an entry is due when its ticket equals the done counter of its slot. The entry keeps this as a flag
+rather than reading the done counters every cycle. A commit advances the done counter of one slot, so it makes due only
+the ticket one above the committed one. The pipeline's commit and the file's commit of a cycle are broadcast with that
+ticket, and an entry whose next target holds it sets its flag. A target that becomes the next one is looked up once.
+A target written by the decision uses the decide stage's lookup of the op's slot, and the target behind a served one
+uses a shared lookup for the picked entry. Both lookups take the commits of the same cycle into account. In simulation
+an assertion (``a_due_flag``) compares every flag with a lookup of the done counters.
+
 View at the decide stage
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -327,7 +350,16 @@ The issue and done counters of the op's order slot are read at the decide stage.
 entries in the decide cycle, which an assertion (``a_view_line``, ``a_view_wait``) checks in every simulation.
 
 Targets are served from the fill buffer before the FILL, one at a time, each when it is due and its response space and a
-command slot are reserved: a read target returns the fill buffer line, a write target merges its bytes into it. A fill
+command slot are reserved: a read target returns the fill buffer line, a write target merges its bytes into it.
+Service takes two cycles. In the pick cycle the service picker chooses a due target, and the file reserves its R or B
+space, commits its ticket, advances the entry and reads the target's row. The command (``o_mcmd``) leaves in the next
+cycle with the fields of the row, and without the line address, because the data path finds the fill buffer slot by
+entry. The data path queues it ahead of the decision of its cycle, so a request of the same ID that the commit made due
+still responds after it. A held entry that is not due is not offered to the picker, so it never blocks a due target of
+its ID in another entry.
+
+The replay picker reads the head row in the pick cycle and offers the entry to the arbiter a cycle later. The offer
+stays on that entry while it asks, and the picker chooses the next offer among the other requesters. A fill
 answered with an error serves every target with SLVERR and frees the entry without a FILL. After the last target the entry
 requests a FILL carrying its dirty bit (a write merged or a dirty line moved in by PROBE_OLD). The FILL reserves no
 response space.
@@ -677,15 +709,15 @@ unbounded.
 =================== ======================================= ============ =========== ====== ========
 Run                 Properties                              Engine       Depth       Result Time (s)
 =================== ======================================= ============ =========== ====== ========
-cht_mshr.lines      a_unique_line                           smtbmc yices BMC, 12     pass   17
-cht_mshr.targets    a_alloc_empty to a_mshr_push_order      smtbmc yices BMC, 9      pass   9
-cht_mshr.hazards    a_read_after_writeback,                 smtbmc yices BMC, 9      pass   9
+cht_mshr.lines      a_unique_line                           smtbmc yices BMC, 12     pass   76
+cht_mshr.targets    a_alloc_empty to a_mshr_push_order      smtbmc yices BMC, 10     pass   83
+cht_mshr.hazards    a_read_after_writeback,                 smtbmc yices BMC, 9      pass   31
                     a_fill_after_writeback
-cht_mshr.covers     c_merge, c_read, c_serve_read,          smtbmc yices cover, 9    pass   13
+cht_mshr.covers     c_merge, c_read, c_serve_read,          smtbmc yices cover, 10   pass   65
                     c_fill_during_writeback
 cht_dp_wb_buf       all five                                abc bmc3     BMC, 13     pass   47
 cht_up_admit        all four                                abc pdr      unbounded   pass   8
-cht_mshr_pick       both, COUNT 4                           abc pdr      unbounded   pass   1
+cht_mshr_pick       both, COUNT 4                           abc pdr      unbounded   pass   4
 cht_up_order.checks all eight                               abc bmc3     BMC, 12     pass   141
 cht_up_order.covers c_join, c_partition_full, c_reuse       smtbmc yices cover, 12   pass   2
 m20                 equivalence of ``cht_dp_cmdq``          eqy, sat     --          pass   84
@@ -695,7 +727,10 @@ The whole target took about 2 minutes with the order table run at depth 8 (14 se
 12 and run alone. The MSHR proof sees the compare stage's hits as free inputs rather than computing them
 from free tag rows, which made each run faster than before at the same depth. Because the pipeline is one stage
 longer, the same depth holds one decision fewer. The cover run shows that the bounded MSHR runs reach a merge by cycle
-7, and an AR, a read served from the file and a FILL issued while a writeback is outstanding by cycle 8. The MSHR runs
+7, an AR and a FILL issued while a writeback is outstanding by cycle 8, and a read served from the file by cycle 9,
+because the command leaves a cycle after its pick. The targets and cover runs are one cycle deeper than the others for
+that reason. The five MSHR runs were last run together with ``JOBS=2`` on a heavily loaded machine, which explains
+their longer times. The MSHR runs
 do not reach a FILL decision, a WAIT replay or the reuse of an entry, which take more cycles from reset than the
 depths above. The same properties are checked over those sequences at full size in every top-level test. For the
 writeback buffer, abc pdr did not converge within two minutes and k-induction to depth 12 did not close without

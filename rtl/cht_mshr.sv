@@ -70,101 +70,133 @@ module cht_mshr
   // Two slots cover a reservation of the tag arbiter in the same cycle, and the third one it
   // made a cycle earlier, which the counts show only a cycle late.
   localparam int unsigned SERVE_ROOM = 3;
+  // The command enters the queue a cycle after the pick, behind an arbiter issue that the count
+  // may not show yet, so the queue needs one slot more, and one for a command still on its way.
+  localparam int unsigned QUEUE_ROOM = SERVE_ROOM + 1;
 
   // entry status
-  logic        [     MSHRS-1:0]                  free;
-  logic        [     MSHRS-1:0]                  live;
-  logic        [     MSHRS-1:0]                  line_hit;
-  logic        [     MSHRS-1:0]                  accepts;
-  target_idx_t [     MSHRS-1:0]                  next_target;
-  logic        [     MSHRS-1:0]                  wait_hit;
-  logic        [     MSHRS-1:0]                  waiting;
-  logic        [     MSHRS-1:0]                  tail;
-  logic        [     MSHRS-1:0]                  hazard;
-  line_addr_t  [     MSHRS-1:0]                  line;
-  owner_t      [     MSHRS-1:0]                  owner;
-  logic        [     MSHRS-1:0]                  dirty;
-  owner_t      [     MSHRS-1:0]                  token_domain;
-  logic        [     MSHRS-1:0]                  ar_request;
-  logic        [     MSHRS-1:0]                  fill_request;
-  logic        [     MSHRS-1:0]                  replay_request;
-  logic        [     MSHRS-1:0]                  is_probe;
-  req_t        [     MSHRS-1:0]                  head_req;
-  ticket_t     [     MSHRS-1:0]                  head_ticket;
-  logic        [     MSHRS-1:0]                  serve_request;
-  logic        [     MSHRS-1:0]                  held;
-  logic        [     MSHRS-1:0]                  fill_error;
-  logic        [     MSHRS-1:0]                  last;
-  req_t        [     MSHRS-1:0]                  next_req;
-  ticket_t     [     MSHRS-1:0]                  next_ticket;
-  logic        [     MSHRS-1:0]                  release_request;
+  logic           [     MSHRS-1:0]                  free;
+  logic           [     MSHRS-1:0]                  live;
+  logic           [     MSHRS-1:0]                  line_hit;
+  logic           [     MSHRS-1:0]                  accepts;
+  target_idx_t    [     MSHRS-1:0]                  next_target;
+  logic           [     MSHRS-1:0]                  wait_hit;
+  logic           [     MSHRS-1:0]                  waiting;
+  logic           [     MSHRS-1:0]                  tail;
+  logic           [     MSHRS-1:0]                  hazard;
+  line_addr_t     [     MSHRS-1:0]                  line;
+  owner_t         [     MSHRS-1:0]                  owner;
+  logic           [     MSHRS-1:0]                  dirty;
+  owner_t         [     MSHRS-1:0]                  token_domain;
+  logic           [     MSHRS-1:0]                  ar_request;
+  logic           [     MSHRS-1:0]                  fill_request;
+  logic           [     MSHRS-1:0]                  replay_request;
+  logic           [     MSHRS-1:0]                  is_probe;
+  logic           [     MSHRS-1:0]                  head_error;
+  logic           [     MSHRS-1:0]                  serve_request;
+  logic           [     MSHRS-1:0]                  due;
+  logic           [     MSHRS-1:0]                  held;
+  logic           [     MSHRS-1:0]                  fill_error;
+  logic           [     MSHRS-1:0]                  last;
+  target_idx_t    [     MSHRS-1:0]                  next_index;
+  target_ticket_t [     MSHRS-1:0]                  next_ticket;
+  target_ticket_t [     MSHRS-1:0]                  following_ticket;
+  logic           [     MSHRS-1:0]                  release_request;
 
   // grants and events
-  logic        [     MSHRS-1:0]                  ar_grant;
-  logic        [     MSHRS-1:0]                  fill_grant;
-  logic        [     MSHRS-1:0]                  replay_grant;
-  logic        [     MSHRS-1:0]                  serve_grant;
-  logic        [     MSHRS-1:0]                  release_grant;
-  logic        [     MSHRS-1:0]                  line_end;
-  logic        [     MSHRS-1:0]                  wait_end;
-  logic        [     MSHRS-1:0]                  claim;
-  logic        [     MSHRS-1:0]                  wait_match;
-  logic        [     MSHRS-1:0]                  fill_candidate;
-  logic        [     MSHRS-1:0]                  serve_candidate;
-  logic        [     MSHRS-1:0]                  due;
+  logic           [     MSHRS-1:0]                  ar_grant;
+  logic           [     MSHRS-1:0]                  fill_grant;
+  logic           [     MSHRS-1:0]                  replay_grant;
+  logic           [     MSHRS-1:0]                  serve_grant;
+  logic           [     MSHRS-1:0]                  release_grant;
+  logic           [     MSHRS-1:0]                  line_end;
+  logic           [     MSHRS-1:0]                  wait_end;
+  logic           [     MSHRS-1:0]                  claim;
+  logic           [     MSHRS-1:0]                  wait_match;
+  logic           [     MSHRS-1:0]                  fill_candidate;
+  logic           [     MSHRS-1:0]                  replay_candidate;
+  logic           [     MSHRS-1:0]                  serve_candidate;
 
-  logic        [WB_ENTRIES-1:0]                  alloc_hazard;
+  logic           [WB_ENTRIES-1:0]                  alloc_hazard;
 
-  seq_t        [           1:0][ORDER_SLOTS-1:0] issue_count;
-  seq_t        [           1:0][ORDER_SLOTS-1:0] done_count;
-  logic                                          decide_write;
-  order_slot_t                                   decide_slot;
-  seq_t                                          decide_seq;
+  seq_t           [           1:0][ORDER_SLOTS-1:0] issue_count;
+  seq_t           [           1:0][ORDER_SLOTS-1:0] done_count;
+  logic                                             decide_write;
+  order_slot_t                                      decide_slot;
+  seq_t                                             decide_seq;
+  seq_t                                             decide_done;
 
   // line CAM of the compare stage, registered for the decide stage
-  mshr_idx_t                                     free_first;
-  mshr_idx_t                                     free_second;
-  mshr_idx_t                                     cam_line_entry;
-  mshr_idx_t                                     cam_wait_tail;
-  logic                                          same_line;
-  logic        [     MSHRS-1:0]                  cam_line_hit_r;
-  mshr_idx_t                                     cam_line_entry_r;
-  logic                                          cam_wait_hit_r;
-  mshr_idx_t                                     cam_wait_tail_r;
-  mshr_idx_t                                     cam_free_first_r;
-  mshr_idx_t                                     cam_free_second_r;
-  logic                                          same_line_r;
+  mshr_idx_t                                        free_first;
+  mshr_idx_t                                        free_second;
+  mshr_idx_t                                        cam_line_entry;
+  mshr_idx_t                                        cam_wait_tail;
+  logic                                             same_line;
+  logic           [     MSHRS-1:0]                  cam_line_hit_r;
+  mshr_idx_t                                        cam_line_entry_r;
+  logic                                             cam_wait_hit_r;
+  mshr_idx_t                                        cam_wait_tail_r;
+  mshr_idx_t                                        cam_free_first_r;
+  mshr_idx_t                                        cam_free_second_r;
+  logic                                             same_line_r;
 
   // decision of the op one ahead
-  logic                                          ahead_valid_r;
-  op_e                                           ahead_op_r;
-  dec_e                                          ahead_kind_r;
-  mshr_idx_t                                     ahead_entry_r;
-  logic                                          ahead_alloc;
-  logic                                          ahead_wait;
-  logic                                          ahead_taken;
+  logic                                             ahead_valid_r;
+  op_e                                              ahead_op_r;
+  dec_e                                             ahead_kind_r;
+  mshr_idx_t                                        ahead_entry_r;
+  logic                                             ahead_alloc;
+  logic                                             ahead_wait;
+  logic                                             ahead_taken;
 
-  logic                                          ar_pick_valid;
-  mshr_idx_t                                     ar_pick;
-  logic                                          ar_load;
-  logic                                          ar_valid_r;
-  mshr_idx_t                                     ar_entry_r;
-  line_addr_t                                    ar_line_r;
-  logic                                          fill_pick_valid;
-  mshr_idx_t                                     fill_pick;
-  logic                                          replay_pick_valid;
-  mshr_idx_t                                     replay_pick;
-  logic                                          serve_pick_valid;
-  mshr_idx_t                                     serve_pick;
-  logic                                          release_pick_valid;
-  mshr_idx_t                                     release_pick;
+  logic                                             ar_pick_valid;
+  mshr_idx_t                                        ar_pick;
+  logic                                             ar_load;
+  logic                                             ar_valid_r;
+  mshr_idx_t                                        ar_entry_r;
+  line_addr_t                                       ar_line_r;
+  logic                                             fill_pick_valid;
+  mshr_idx_t                                        fill_pick;
+  logic                                             replay_pick_valid;
+  mshr_idx_t                                        replay_pick;
+  logic                                             replay_load;
+  logic                                             offer_valid_r;
+  mshr_idx_t                                        offer_entry_r;
+  mshr_idx_t                                        offer_read;
+  mshr_target_t                                     head_row;
+  logic                                             serve_pick_valid;
+  mshr_idx_t                                        serve_pick;
+  logic                                             release_pick_valid;
+  mshr_idx_t                                        release_pick;
 
-  logic                                          r_space;
-  logic                                          b_space;
-  logic                                          dq_space;
-  req_t                                          serve_req;
-  logic                                          pipe_commit;
-  logic                                          take_ticket;
+  // target rows
+  logic                                             target_write;
+  target_idx_t                                      write_index;
+  mshr_target_t                                     incoming;
+  logic           [     MSHRS-1:0]                  entry_write;
+
+  // due tracking
+  logic                                             incoming_due;
+  logic                                             following_due;
+  logic           [           1:0]                  due_valid;
+  target_ticket_t [           1:0]                  due_ticket;
+  target_ticket_t                                   serve_ticket;
+  target_ticket_t                                   serve_following;
+  seq_t                                             following_done;
+
+  // service, picked in one cycle and issued in the next
+  logic                                             r_space;
+  logic                                             b_space;
+  logic                                             dq_space;
+  logic                                             pipe_commit;
+  logic                                             take_ticket;
+  mcmd_e                                            serve_kind;
+  logic                                             mcmd_valid_r;
+  mshr_idx_t                                        mcmd_entry_r;
+  mcmd_e                                            mcmd_kind_r;
+  logic                                             mcmd_error_r;
+  logic                                             mcmd_last_r;
+  mshr_target_t                                     served_row;
 
   // entries
   for (genvar e = 0; e < MSHRS; e++) begin : g_entry
@@ -194,6 +226,13 @@ module cht_mshr
         .i_release_grant   (release_grant[e]),
         .i_line_end        (line_end),
         .i_wait_end        (wait_end),
+        .i_write           (entry_write[e]),
+        .i_write_index     (write_index),
+        .i_incoming        (incoming),
+        .i_incoming_due    (incoming_due),
+        .i_following_due   (following_due),
+        .i_due_valid       (due_valid),
+        .i_due_ticket      (due_ticket),
         .o_free            (free[e]),
         .o_live            (live[e]),
         .o_line_hit        (line_hit[e]),
@@ -211,14 +250,15 @@ module cht_mshr
         .o_fill_request    (fill_request[e]),
         .o_replay_request  (replay_request[e]),
         .o_is_probe        (is_probe[e]),
-        .o_head_req        (head_req[e]),
-        .o_head_ticket     (head_ticket[e]),
+        .o_head_error      (head_error[e]),
         .o_serve_request   (serve_request[e]),
+        .o_due             (due[e]),
         .o_held            (held[e]),
         .o_fill_error      (fill_error[e]),
         .o_last            (last[e]),
-        .o_next_req        (next_req[e]),
+        .o_next_index      (next_index[e]),
         .o_next_ticket     (next_ticket[e]),
+        .o_following_ticket(following_ticket[e]),
         .o_release_request (release_request[e])
     );
   end
@@ -237,12 +277,85 @@ module cht_mshr
       .i_pipe_commit_valid(pipe_commit),
       .i_pipe_commit_write(i_dec_nxt.req.is_write),
       .i_pipe_commit_slot (i_dec_nxt.ticket.slot),
-      .i_mshr_commit_valid(o_mcmd_valid),
-      .i_mshr_commit_write(serve_req.is_write),
-      .i_mshr_commit_slot (next_ticket[serve_pick].slot),
+      .i_mshr_commit_valid(serve_pick_valid),
+      .i_mshr_commit_write(serve_ticket.is_write),
+      .i_mshr_commit_slot (serve_ticket.ticket.slot),
       .o_issue            (issue_count),
       .o_done             (done_count)
   );
+
+  // target rows, one write a decision
+  assign target_write = i_dec_nxt.valid &&
+      ((i_dec_nxt.kind == DEC_HIT_HOLD) || (i_dec_nxt.kind == DEC_ERR_HOLD) ||
+       (i_dec_nxt.kind == DEC_MISS_ALLOC) || (i_dec_nxt.kind == DEC_MISS_MERGE) ||
+       ((i_dec_nxt.kind == DEC_WAIT) && (i_dec_nxt.op != OP_REPLAY)));
+  assign write_index = (i_dec_nxt.kind == DEC_MISS_MERGE) ? i_dec_nxt.target : '0;
+
+  always_comb begin
+    incoming.is_write   = i_dec_nxt.req.is_write;
+    incoming.is_error   = i_dec_nxt.req.is_error || (i_dec_nxt.kind == DEC_ERR_HOLD);
+    incoming.first_half = i_dec_nxt.req.first_half;
+    incoming.len        = i_dec_nxt.req.len;
+    incoming.full_line  = i_dec_nxt.req.full_line;
+    incoming.id         = i_dec_nxt.req.id;
+    incoming.domain     = i_dec_nxt.req.domain;
+    incoming.wdb_slot   = i_dec_nxt.req.wdb_slot;
+    incoming.ticket     = i_dec_nxt.ticket;
+    for (int e = 0; e < MSHRS; e++) begin
+      entry_write[e] = target_write && (i_dec_nxt.entry == mshr_idx_t'(e));
+    end
+  end
+
+  // every target for the service reader, the heads again for the replay reader
+  cht_ram_1r1w #(
+      .DEPTH(MSHRS * TARGETS),
+      .WIDTH($bits(mshr_target_t))
+  ) u_target_ram (
+      .i_clk  (i_clk),
+      .i_re   (serve_pick_valid),
+      .i_raddr({serve_pick, next_index[serve_pick]}),
+      .o_rdata(served_row),
+      .i_we   (target_write),
+      .i_waddr({i_dec_nxt.entry, write_index}),
+      .i_wdata(incoming)
+  );
+
+  cht_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH($bits(mshr_target_t))
+  ) u_head_ram (
+      .i_clk  (i_clk),
+      .i_re   (1'b1),
+      .i_raddr(offer_read),
+      .o_rdata(head_row),
+      .i_we   (target_write && (write_index == '0)),
+      .i_waddr(i_dec_nxt.entry),
+      .i_wdata(incoming)
+  );
+
+  // due tracking
+  // A commit makes the ticket one ahead of it due. A target that becomes the next one of its
+  // entry looks up its slot once: the decision's target through the decide stage's lookup, the
+  // target after a served one through the lookup below.
+  assign serve_ticket = next_ticket[serve_pick];
+  assign serve_following = following_ticket[serve_pick];
+  assign following_done = done_count[serve_following.is_write][serve_following.ticket.slot];
+
+  always_comb begin
+    due_valid[0] = pipe_commit;
+    due_ticket[0].is_write = i_dec_nxt.req.is_write;
+    due_ticket[0].ticket.slot = i_dec_nxt.ticket.slot;
+    due_ticket[0].ticket.seq = i_dec_nxt.ticket.seq + 1'b1;
+    due_valid[1] = serve_pick_valid;
+    due_ticket[1].is_write = serve_ticket.is_write;
+    due_ticket[1].ticket.slot = serve_ticket.ticket.slot;
+    due_ticket[1].ticket.seq = serve_ticket.ticket.seq + 1'b1;
+    incoming_due = (i_dec_nxt.ticket.seq == decide_done) ||
+        (due_valid[1] && (due_ticket[1] == {i_dec_nxt.req.is_write, i_dec_nxt.ticket}));
+    following_due = (serve_following.ticket.seq == following_done) ||
+        (due_valid[0] && (due_ticket[0] == serve_following)) ||
+        (due_valid[1] && (due_ticket[1] == serve_following));
+  end
 
   // line CAM at the compare stage
   always_comb begin
@@ -280,29 +393,31 @@ module cht_mshr
   assign same_line = i_decide_valid && (i_compare_op.req.line == i_decide_op.req.line);
 
   always_ff @(posedge i_clk) begin
-    cam_line_entry_r  <= cam_line_entry;
-    cam_wait_tail_r   <= cam_wait_tail;
-    cam_wait_hit_r    <= |wait_match;
-    cam_free_first_r  <= free_first;
-    cam_free_second_r <= free_second;
-  end
-
-  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cam_line_hit_r <= '0;
-      same_line_r    <= 1'b0;
-      ahead_valid_r  <= 1'b0;
+      cam_line_hit_r    <= '0;
+      cam_line_entry_r  <= '0;
+      cam_wait_tail_r   <= '0;
+      cam_wait_hit_r    <= 1'b0;
+      cam_free_first_r  <= '0;
+      cam_free_second_r <= '0;
+      same_line_r       <= 1'b0;
+      ahead_valid_r     <= 1'b0;
+      ahead_op_r        <= OP_NONE;
+      ahead_kind_r      <= DEC_NONE;
+      ahead_entry_r     <= '0;
     end else begin
-      cam_line_hit_r <= line_hit & {MSHRS{i_compare_valid}};
-      same_line_r    <= same_line;
-      ahead_valid_r  <= i_dec_nxt.valid;
+      cam_line_hit_r    <= line_hit & {MSHRS{i_compare_valid}};
+      cam_line_entry_r  <= cam_line_entry;
+      cam_wait_tail_r   <= cam_wait_tail;
+      cam_wait_hit_r    <= |wait_match;
+      cam_free_first_r  <= free_first;
+      cam_free_second_r <= free_second;
+      same_line_r       <= same_line;
+      ahead_valid_r     <= i_dec_nxt.valid;
+      ahead_op_r        <= i_dec_nxt.op;
+      ahead_kind_r      <= i_dec_nxt.kind;
+      ahead_entry_r     <= i_dec_nxt.entry;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ahead_op_r    <= i_dec_nxt.op;
-    ahead_kind_r  <= i_dec_nxt.kind;
-    ahead_entry_r <= i_dec_nxt.entry;
   end
 
   // view at the decide stage
@@ -320,6 +435,7 @@ module cht_mshr
       i_decide_op.req.order_slot;
   assign decide_seq = (i_decide_op.op == OP_REPLAY) ? i_decide_op.ticket.seq :
       issue_count[decide_write][decide_slot];
+  assign decide_done = done_count[decide_write][decide_slot];
 
   always_comb begin
     o_view = '0;
@@ -331,7 +447,7 @@ module cht_mshr
     o_view.wait_tail = ahead_wait ? ahead_entry_r : cam_wait_tail_r;
     o_view.next_ticket.slot = decide_slot;
     o_view.next_ticket.seq = issue_count[decide_write][decide_slot];
-    o_view.due = decide_seq == done_count[decide_write][decide_slot];
+    o_view.due = decide_seq == decide_done;
     o_view.free_entry  = (ahead_taken && (ahead_entry_r == cam_free_first_r)) ?
         cam_free_second_r : cam_free_first_r;
   end
@@ -432,44 +548,76 @@ module cht_mshr
   end
 
   // replay and probe requests
+  // The head row is read in the cycle of the pick, so an entry is offered a cycle after its pick
+  // and stays offered while it asks.
+  assign replay_load = !o_replay_valid || i_replay_issue;
+
+  always_comb begin
+    replay_candidate = replay_request;
+    if (offer_valid_r) begin
+      replay_candidate[offer_entry_r] = 1'b0;
+    end
+  end
+
   cht_mshr_pick #(
       .COUNT(MSHRS)
   ) u_replay_pick (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_request(replay_request),
-      .i_advance(i_replay_issue),
+      .i_request(replay_candidate),
+      .i_advance(replay_load && replay_pick_valid),
       .o_valid  (replay_pick_valid),
       .o_index  (replay_pick)
   );
 
+  assign offer_read = replay_load ? replay_pick : offer_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_valid_r <= 1'b0;
+      offer_entry_r <= '0;
+    end else if (replay_load) begin
+      offer_valid_r <= replay_pick_valid;
+      offer_entry_r <= replay_pick;
+    end
+  end
+
   always_comb begin
-    o_replay_valid    = replay_pick_valid;
-    o_replay_is_probe = is_probe[replay_pick];
-    o_replay_op       = '0;
-    o_replay_op.entry = replay_pick;
-    if (is_probe[replay_pick]) begin
-      o_replay_op.req.line   = line[replay_pick];
-      o_replay_op.req.domain = owner[replay_pick];
+    o_replay_valid       = offer_valid_r && replay_request[offer_entry_r];
+    o_replay_is_probe    = is_probe[offer_entry_r];
+    o_replay_op          = '0;
+    o_replay_op.entry    = offer_entry_r;
+    o_replay_op.req.line = line[offer_entry_r];
+    if (o_replay_is_probe) begin
+      o_replay_op.req.domain = owner[offer_entry_r];
     end else begin
-      o_replay_op.req    = head_req[replay_pick];
-      o_replay_op.ticket = head_ticket[replay_pick];
+      o_replay_op.req.is_write   = head_row.is_write;
+      o_replay_op.req.is_error   = head_row.is_error;
+      o_replay_op.req.first_half = head_row.first_half;
+      o_replay_op.req.len        = head_row.len;
+      o_replay_op.req.full_line  = head_row.full_line;
+      o_replay_op.req.id         = head_row.id;
+      o_replay_op.req.domain     = head_row.domain;
+      o_replay_op.req.wdb_slot   = head_row.wdb_slot;
+      o_replay_op.req.order_slot = head_row.ticket.slot;
+      o_replay_op.ticket         = head_row.ticket;
     end
     for (int e = 0; e < MSHRS; e++) begin
-      replay_grant[e] = i_replay_issue && (replay_pick == mshr_idx_t'(e));
+      replay_grant[e] = i_replay_issue && (offer_entry_r == mshr_idx_t'(e));
     end
   end
 
   // target service, one due target a cycle
+  // The pick reserves response space, commits the ticket and updates the entry. Its command
+  // leaves a cycle later with the target's row.
   assign r_space  = i_r_free >= ($clog2(RQ_LINES + 1))'(SERVE_ROOM);
   assign b_space  = i_b_free >= ($clog2(BQ_DEPTH + 1))'(SERVE_ROOM);
-  assign dq_space = i_dq_free >= ($clog2(DQ_DEPTH + 1))'(SERVE_ROOM);
+  assign dq_space = i_dq_free >= ($clog2(DQ_DEPTH + 1))'(QUEUE_ROOM + 32'(mcmd_valid_r));
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      due[e] = next_ticket[e].seq == done_count[next_req[e].is_write][next_ticket[e].slot];
       serve_candidate[e] = serve_request[e] && due[e] && dq_space &&
-          (next_req[e].is_write ? b_space : r_space) &&
+          (next_ticket[e].is_write ? b_space : r_space) &&
           !(claim[e] && fill_error[e] && last[e]);
     end
   end
@@ -485,36 +633,57 @@ module cht_mshr
       .o_index  (serve_pick)
   );
 
-  assign serve_req = next_req[serve_pick];
-
   always_comb begin
-    o_mcmd_valid          = serve_pick_valid;
-    o_mcmd                = '0;
-    o_mcmd.entry          = serve_pick;
-    o_mcmd.req            = serve_req;
-    o_mcmd.req.order_slot = next_ticket[serve_pick].slot;
+    serve_kind = serve_ticket.is_write ? MCMD_SERVE_WRITE : MCMD_SERVE_READ;
     if (held[serve_pick]) begin
-      if (serve_req.is_error) begin
-        o_mcmd.kind  = MCMD_PUSH_ERR;
-        o_mcmd.error = 1'b1;
-      end else if (serve_req.is_write) begin
-        o_mcmd.kind = MCMD_PUSH_B;
-      end else begin
-        o_mcmd.kind = MCMD_SERVE_READ;
-        o_mcmd.last = 1'b1;
+      if (head_error[serve_pick]) begin
+        serve_kind = MCMD_PUSH_ERR;
+      end else if (serve_ticket.is_write) begin
+        serve_kind = MCMD_PUSH_B;
       end
-    end else begin
-      o_mcmd.kind  = serve_req.is_write ? MCMD_SERVE_WRITE : MCMD_SERVE_READ;
-      o_mcmd.error = fill_error[serve_pick];
-      o_mcmd.last  = fill_error[serve_pick] && last[serve_pick];
     end
     for (int e = 0; e < MSHRS; e++) begin
       serve_grant[e] = serve_pick_valid && (serve_pick == mshr_idx_t'(e));
     end
   end
 
-  assign o_rsv_r = serve_pick_valid && !serve_req.is_write;
-  assign o_rsv_b = serve_pick_valid && serve_req.is_write;
+  assign o_rsv_r = serve_pick_valid && !serve_ticket.is_write;
+  assign o_rsv_b = serve_pick_valid && serve_ticket.is_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mcmd_valid_r <= 1'b0;
+      mcmd_entry_r <= '0;
+      mcmd_kind_r  <= MCMD_SERVE_READ;
+      mcmd_error_r <= 1'b0;
+      mcmd_last_r  <= 1'b0;
+    end else begin
+      mcmd_valid_r <= serve_pick_valid;
+      mcmd_entry_r <= serve_pick;
+      mcmd_kind_r <= serve_kind;
+      mcmd_error_r <= held[serve_pick] ? head_error[serve_pick] : fill_error[serve_pick];
+      mcmd_last_r  <= held[serve_pick] ? !serve_ticket.is_write && !head_error[serve_pick] :
+          fill_error[serve_pick] && last[serve_pick];
+    end
+  end
+
+  always_comb begin
+    o_mcmd_valid          = mcmd_valid_r;
+    o_mcmd                = '0;
+    o_mcmd.kind           = mcmd_kind_r;
+    o_mcmd.entry          = mcmd_entry_r;
+    o_mcmd.error          = mcmd_error_r;
+    o_mcmd.last           = mcmd_last_r;
+    o_mcmd.req.is_write   = served_row.is_write;
+    o_mcmd.req.is_error   = served_row.is_error;
+    o_mcmd.req.first_half = served_row.first_half;
+    o_mcmd.req.len        = served_row.len;
+    o_mcmd.req.full_line  = served_row.full_line;
+    o_mcmd.req.id         = served_row.id;
+    o_mcmd.req.domain     = served_row.domain;
+    o_mcmd.req.wdb_slot   = served_row.wdb_slot;
+    o_mcmd.req.order_slot = served_row.ticket.slot;
+  end
 
   // token release, one a cycle
   cht_mshr_pick #(
@@ -530,7 +699,7 @@ module cht_mshr
 
   assign o_release_valid  = release_pick_valid;
   assign o_release_domain = token_domain[release_pick];
-  assign o_release_error  = head_req[release_pick].is_error;
+  assign o_release_error  = head_error[release_pick];
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
@@ -584,13 +753,21 @@ module cht_mshr
   a_view_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_decide_valid && (i_decide_op.op == OP_NEW) |-> free[o_view.free_entry]);
-  a_mcmd_due :
+  a_serve_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mcmd_valid |-> next_ticket[serve_pick].seq ==
-      done_count[serve_req.is_write][next_ticket[serve_pick].slot]);
-  a_mcmd_space :
+    serve_pick_valid |-> serve_ticket.ticket.seq ==
+      done_count[serve_ticket.is_write][serve_ticket.ticket.slot]);
+  a_serve_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mcmd_valid |-> dq_space && (serve_req.is_write ? b_space : r_space));
+    serve_pick_valid |-> dq_space && (serve_ticket.is_write ? b_space : r_space));
+  a_decide_ticket :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    target_write |-> i_decide_valid && (i_dec_nxt.ticket.slot == decide_slot) &&
+      (i_dec_nxt.req.is_write == decide_write));
+  a_pipe_commit_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_commit |-> i_dec_nxt.ticket.seq ==
+      done_count[i_dec_nxt.req.is_write][i_dec_nxt.ticket.slot]);
   a_release_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(release_grant));
   a_ar_no_hazard :
@@ -628,6 +805,57 @@ module cht_mshr
     ((i_dec_nxt.kind == DEC_MISS_ALLOC) || (i_dec_nxt.kind == DEC_WAIT) ||
      (i_dec_nxt.kind == DEC_HIT_HOLD) || (i_dec_nxt.kind == DEC_ERR_HOLD)) |->
       free[i_dec_nxt.entry]);
+
+  // the due flags against a lookup of every entry's slot
+  for (genvar e = 0; e < MSHRS; e++) begin : g_due_check
+    a_due_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_request[e] |-> due[e] == (next_ticket[e].ticket.seq ==
+        done_count[next_ticket[e].is_write][next_ticket[e].ticket.slot]));
+  end
+
+  // the read rows against a copy of the targets kept in flops
+  mshr_target_t [MSHRS-1:0][TARGETS-1:0] shadow_r;
+  mshr_target_t                          serve_expect_r;
+  logic         [MSHRS-1:0]              head_written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (target_write) begin
+      shadow_r[i_dec_nxt.entry][write_index] <= incoming;
+    end
+    if (serve_pick_valid) begin
+      serve_expect_r <= shadow_r[serve_pick][next_index[serve_pick]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_written_r <= '0;
+    end else begin
+      head_written_r <= '0;
+      if (target_write && (write_index == '0)) begin
+        head_written_r[i_dec_nxt.entry] <= 1'b1;
+      end
+    end
+  end
+
+  a_mcmd_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mcmd_valid |-> served_row == serve_expect_r);
+  a_mcmd_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    serve_pick_valid |=> o_mcmd_valid && (o_mcmd.req.order_slot == $past(
+      serve_ticket.ticket.slot
+  )) && (o_mcmd.req.is_write == $past(
+      serve_ticket.is_write
+  )));
+  a_replay_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_replay_valid && !o_replay_is_probe |->
+      (head_row == shadow_r[offer_entry_r][0]) && !head_written_r[offer_entry_r]);
+  a_replay_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_replay_issue |-> offer_valid_r && replay_request[offer_entry_r]);
 `endif
 
 endmodule

@@ -40,6 +40,18 @@ module cht_mshr_entry
     input logic [MSHRS-1:0] i_line_end,
     input logic [MSHRS-1:0] i_wait_end,
 
+    // target written by the decision, and due changes
+    input logic                 i_write,
+    input target_idx_t          i_write_index,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the request fields are kept in the target rows
+    input mshr_target_t         i_incoming,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                 i_incoming_due,
+    input logic                 i_following_due,
+    input logic           [1:0] i_due_valid,
+    input target_ticket_t [1:0] i_due_ticket,
+
     // status
     output logic        o_free,
     output logic        o_live,
@@ -56,19 +68,20 @@ module cht_mshr_entry
     output owner_t      o_token_domain,
 
     // requests
-    output logic    o_ar_request,
-    output logic    o_fill_request,
-    output logic    o_replay_request,
-    output logic    o_is_probe,
-    output req_t    o_head_req,
-    output ticket_t o_head_ticket,
-    output logic    o_serve_request,
-    output logic    o_held,
-    output logic    o_fill_error,
-    output logic    o_last,
-    output req_t    o_next_req,
-    output ticket_t o_next_ticket,
-    output logic    o_release_request
+    output logic           o_ar_request,
+    output logic           o_fill_request,
+    output logic           o_replay_request,
+    output logic           o_is_probe,
+    output logic           o_head_error,
+    output logic           o_serve_request,
+    output logic           o_due,
+    output logic           o_held,
+    output logic           o_fill_error,
+    output logic           o_last,
+    output target_idx_t    o_next_index,
+    output target_ticket_t o_next_ticket,
+    output target_ticket_t o_following_ticket,
+    output logic           o_release_request
 );
 
   localparam mshr_idx_t SELF = mshr_idx_t'(INDEX);
@@ -87,59 +100,51 @@ module cht_mshr_entry
     ST_RELEASE
   } state_e;
 
-  // request as kept in a target slot, the line is the entry's
-  typedef struct packed {
-    logic       is_write;
-    logic       is_error;
-    logic       first_half;
-    logic [7:0] len;
-    logic       full_line;
-    axi_id_t    id;
-    owner_t     domain;
-    wdb_idx_t   wdb_slot;
-    ticket_t    ticket;
-  } target_t;
+  state_e                          state_r;
+  state_e                          state_nxt;
+  line_addr_t                      line_r;
+  line_addr_t                      line_nxt;
+  owner_t                          owner_r;
+  owner_t                          owner_nxt;
+  logic                            dirty_r;
+  logic                            dirty_nxt;
+  logic                            fill_error_r;
+  logic                            fill_error_nxt;
+  logic                            data_ready_r;
+  logic                            data_ready_nxt;
+  logic                            issued_r;
+  logic                            issued_nxt;
+  logic           [COUNT_BITS-1:0] count_r;
+  logic           [COUNT_BITS-1:0] count_nxt;
+  logic           [COUNT_BITS-1:0] served_r;
+  logic           [COUNT_BITS-1:0] served_nxt;
+  logic           [WB_ENTRIES-1:0] hazard_r;
+  logic           [WB_ENTRIES-1:0] hazard_nxt;
+  mshr_idx_t                       pred_r;
+  mshr_idx_t                       pred_nxt;
+  logic                            pred_wait_r;
+  logic                            pred_wait_nxt;
+  logic                            wake_r;
+  logic                            wake_nxt;
+  logic                            tail_r;
+  logic                            tail_nxt;
+  logic                            due_r;
+  logic                            due_nxt;
+  logic                            head_error_r;
+  owner_t                          head_domain_r;
+  target_ticket_t [   TARGETS-1:0] ticket_r;
 
-  state_e                      state_r;
-  state_e                      state_nxt;
-  line_addr_t                  line_r;
-  line_addr_t                  line_nxt;
-  owner_t                      owner_r;
-  owner_t                      owner_nxt;
-  logic                        dirty_r;
-  logic                        dirty_nxt;
-  logic                        fill_error_r;
-  logic                        fill_error_nxt;
-  logic                        data_ready_r;
-  logic                        data_ready_nxt;
-  logic                        issued_r;
-  logic                        issued_nxt;
-  logic       [COUNT_BITS-1:0] count_r;
-  logic       [COUNT_BITS-1:0] count_nxt;
-  logic       [COUNT_BITS-1:0] served_r;
-  logic       [COUNT_BITS-1:0] served_nxt;
-  logic       [WB_ENTRIES-1:0] hazard_r;
-  logic       [WB_ENTRIES-1:0] hazard_nxt;
-  mshr_idx_t                   pred_r;
-  mshr_idx_t                   pred_nxt;
-  logic                        pred_wait_r;
-  logic                        pred_wait_nxt;
-  logic                        wake_r;
-  logic                        wake_nxt;
-  logic                        tail_r;
-  logic                        tail_nxt;
-  target_t    [   TARGETS-1:0] target_r;
-  target_t    [   TARGETS-1:0] target_nxt;
-
-  logic                        live;
-  logic                        wb_set_hit;
-  logic                        on_entry;
-  logic                        on_source;
-  logic                        replay;
-  logic                        full_write;
-  target_t                     incoming;
-  target_t                     next_target;
-  logic                        held_read;
+  logic                            live;
+  logic                            wb_set_hit;
+  logic                            on_entry;
+  logic                            on_source;
+  logic                            replay;
+  logic                            full_write;
+  logic                            held_read;
+  logic                            pending;
+  logic                            fresh;
+  logic                            advance;
+  logic                            woken;
 
   // state classes
   assign live = (state_r == ST_PROBE) || (state_r == ST_MISS) || (state_r == ST_READY) ||
@@ -152,20 +157,7 @@ module cht_mshr_entry
   assign replay = i_dec_nxt.op == OP_REPLAY;
   assign full_write = i_dec_nxt.req.is_write && i_dec_nxt.req.full_line;
 
-  always_comb begin
-    incoming.is_write   = i_dec_nxt.req.is_write;
-    incoming.is_error   = i_dec_nxt.req.is_error || (i_dec_nxt.kind == DEC_ERR_HOLD);
-    incoming.first_half = i_dec_nxt.req.first_half;
-    incoming.len        = i_dec_nxt.req.len;
-    incoming.full_line  = i_dec_nxt.req.full_line;
-    incoming.id         = i_dec_nxt.req.id;
-    incoming.domain     = i_dec_nxt.req.domain;
-    incoming.wdb_slot   = i_dec_nxt.req.wdb_slot;
-    incoming.ticket     = i_dec_nxt.ticket;
-  end
-
-  assign next_target = target_r[served_r[TARGET_BITS-1:0]];
-  assign held_read   = !target_r[0].is_write && !target_r[0].is_error;
+  assign held_read = !ticket_r[0].is_write && !head_error_r;
 
   always_comb begin
     state_nxt      = state_r;
@@ -182,7 +174,6 @@ module cht_mshr_entry
     pred_wait_nxt  = pred_wait_r;
     wake_nxt       = wake_r;
     tail_nxt       = tail_r;
-    target_nxt     = target_r;
 
     // walk end
     if ((state_r == ST_PROBE) && !issued_r && !i_walking) begin
@@ -232,11 +223,10 @@ module cht_mshr_entry
         end
         DEC_HIT_HOLD, DEC_ERR_HOLD: begin
           if (on_entry) begin
-            state_nxt     = ST_HELD;
-            line_nxt      = i_dec_nxt.req.line;
-            target_nxt[0] = incoming;
-            served_nxt    = '0;
-            count_nxt     = COUNT_BITS'(1);
+            state_nxt  = ST_HELD;
+            line_nxt   = i_dec_nxt.req.line;
+            served_nxt = '0;
+            count_nxt  = COUNT_BITS'(1);
           end
         end
         DEC_MISS_ALLOC: begin
@@ -255,7 +245,6 @@ module cht_mshr_entry
             count_nxt      = COUNT_BITS'(1);
             served_nxt     = '0;
             hazard_nxt     = i_alloc_hazard;
-            target_nxt[0]  = incoming;
           end
         end
         DEC_MISS_MERGE: begin
@@ -263,7 +252,6 @@ module cht_mshr_entry
             state_nxt = ST_RELEASE;
           end
           if (on_entry) begin
-            target_nxt[i_dec_nxt.target] = incoming;
             count_nxt = count_r + 1'b1;
             dirty_nxt = dirty_r || i_dec_nxt.req.is_write;
           end
@@ -271,9 +259,8 @@ module cht_mshr_entry
         DEC_WAIT: begin
           if (on_entry) begin
             if (!replay) begin
-              line_nxt      = i_dec_nxt.req.line;
-              target_nxt[0] = incoming;
-              tail_nxt      = 1'b1;
+              line_nxt = i_dec_nxt.req.line;
+              tail_nxt = 1'b1;
             end
             state_nxt     = ST_WAIT;
             pred_nxt      = i_dec_nxt.wait_pred;
@@ -331,6 +318,32 @@ module cht_mshr_entry
     end
   end
 
+  // due state of the next target
+  // Only the commit of the ticket one ahead makes a waiting ticket due, so the flag follows the
+  // commit broadcasts, and a target that becomes the next one is looked up once by the file.
+  assign pending = (served_r < count_r) || (state_r == ST_HELD);
+  assign fresh   = i_write && (COUNT_BITS'(i_write_index) == served_nxt);
+  assign advance = i_serve && (state_r != ST_HELD);
+
+  always_comb begin
+    woken = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (i_due_valid[k] && (i_due_ticket[k] == o_next_ticket)) begin
+        woken = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (fresh) begin
+      due_nxt = i_incoming_due;
+    end else if (advance) begin
+      due_nxt = i_following_due;
+    end else begin
+      due_nxt = due_r || (pending && woken);
+    end
+  end
+
   // control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -346,6 +359,7 @@ module cht_mshr_entry
       pred_wait_r  <= 1'b0;
       wake_r       <= 1'b0;
       tail_r       <= 1'b0;
+      due_r        <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       dirty_r      <= dirty_nxt;
@@ -359,14 +373,26 @@ module cht_mshr_entry
       pred_wait_r  <= pred_wait_nxt;
       wake_r       <= wake_nxt;
       tail_r       <= tail_nxt;
+      due_r        <= due_nxt;
     end
   end
 
   // request fields, written before use
   always_ff @(posedge i_clk) begin
-    line_r   <= line_nxt;
-    owner_r  <= owner_nxt;
-    target_r <= target_nxt;
+    line_r  <= line_nxt;
+    owner_r <= owner_nxt;
+  end
+
+  // tickets, and the head fields that a release and a held push read
+  always_ff @(posedge i_clk) begin
+    if (i_write) begin
+      ticket_r[i_write_index].is_write <= i_incoming.is_write;
+      ticket_r[i_write_index].ticket   <= i_incoming.ticket;
+      if (i_write_index == '0) begin
+        head_error_r  <= i_incoming.is_error;
+        head_domain_r <= i_incoming.domain;
+      end
+    end
   end
 
   // status
@@ -382,7 +408,7 @@ module cht_mshr_entry
   assign o_line = line_r;
   assign o_owner = owner_r;
   assign o_dirty = dirty_r;
-  assign o_token_domain = target_r[0].domain;
+  assign o_token_domain = head_domain_r;
   assign o_fill_error = fill_error_r;
   assign o_held = state_r == ST_HELD;
 
@@ -395,37 +421,16 @@ module cht_mshr_entry
       ((state_r == ST_PROBE) && !issued_r && i_walking);
   assign o_release_request = state_r == ST_RELEASE;
 
-  always_comb begin
-    o_head_req            = '0;
-    o_head_req.is_write   = target_r[0].is_write;
-    o_head_req.is_error   = target_r[0].is_error;
-    o_head_req.line       = line_r;
-    o_head_req.first_half = target_r[0].first_half;
-    o_head_req.len        = target_r[0].len;
-    o_head_req.full_line  = target_r[0].full_line;
-    o_head_req.id         = target_r[0].id;
-    o_head_req.domain     = target_r[0].domain;
-    o_head_req.wdb_slot   = target_r[0].wdb_slot;
-    o_head_ticket         = target_r[0].ticket;
-  end
+  assign o_head_error = head_error_r;
 
   // next target in arrival order
   assign o_serve_request = ((state_r == ST_READY) && (served_r < count_r)) || (state_r == ST_HELD);
   assign o_last = (state_r == ST_HELD) || (served_r + 1'b1 == count_r);
 
-  always_comb begin
-    o_next_req            = '0;
-    o_next_req.is_write   = next_target.is_write;
-    o_next_req.is_error   = next_target.is_error;
-    o_next_req.line       = line_r;
-    o_next_req.first_half = next_target.first_half;
-    o_next_req.len        = next_target.len;
-    o_next_req.full_line  = next_target.full_line;
-    o_next_req.id         = next_target.id;
-    o_next_req.domain     = next_target.domain;
-    o_next_req.wdb_slot   = next_target.wdb_slot;
-    o_next_ticket         = next_target.ticket;
-  end
+  assign o_due = due_r;
+  assign o_next_index = served_r[TARGET_BITS-1:0];
+  assign o_next_ticket = ticket_r[served_r[TARGET_BITS-1:0]];
+  assign o_following_ticket = ticket_r[served_r[TARGET_BITS-1:0]+1'b1];
 
 `ifndef SYNTHESIS
   a_alloc_from_free :

@@ -244,6 +244,25 @@ package cht_pkg;
     mshr_idx_t   free_entry;
   } mshr_view_t;
 
+  // request as kept in an MSHR target slot, the line is the entry's
+  typedef struct packed {
+    logic       is_write;
+    logic       is_error;
+    logic       first_half;
+    logic [7:0] len;
+    logic       full_line;
+    axi_id_t    id;
+    owner_t     domain;
+    wdb_idx_t   wdb_slot;
+    ticket_t    ticket;
+  } mshr_target_t;
+
+  // order ticket of a target with its direction
+  typedef struct packed {
+    logic    is_write;
+    ticket_t ticket;
+  } target_ticket_t;
+
   typedef enum logic [2:0] {
     MCMD_SERVE_READ,
     MCMD_SERVE_WRITE,

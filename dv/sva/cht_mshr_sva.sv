@@ -128,7 +128,8 @@ module cht_mshr_sva
     moved         = incoming;
     move_valid    = 1'b0;
 
-    // push from the MSHR file, the oldest target of its entry
+    // push from the MSHR file, the oldest target of its entry, queued ahead of the decision of
+    // the same cycle
     if (i_mcmd_valid) begin
       serve_ok = serve_has && (served.is_write == i_mcmd.req.is_write) &&
           (served.id == i_mcmd.req.id);
@@ -143,7 +144,7 @@ module cht_mshr_sva
       taken_nxt[incoming.is_write][incoming.slot] = incoming.seq + 1'b1;
       if (push_kind) begin
         pipe_order_ok = (i_dec.ticket.slot == incoming.slot) &&
-            (incoming.seq == pushed_r[incoming.is_write][incoming.slot]);
+            (incoming.seq == pushed_nxt[incoming.is_write][incoming.slot]);
         pushed_nxt[incoming.is_write][incoming.slot] = incoming.seq + 1'b1;
       end
       move_valid = keep_kind || merge_kind;
@@ -155,7 +156,7 @@ module cht_mshr_sva
           (replayed.id == i_dec.req.id) && (replayed.slot == i_dec.ticket.slot);
       moved = replayed;
       if (push_kind) begin
-        pipe_order_ok = replayed.seq == pushed_r[replayed.is_write][replayed.slot];
+        pipe_order_ok = replayed.seq == pushed_nxt[replayed.is_write][replayed.slot];
         pushed_nxt[replayed.is_write][replayed.slot] = replayed.seq + 1'b1;
       end
       if (push_kind || merge_kind || (keep_kind && (i_dec.entry != i_dec.src_entry))) begin

@@ -4,14 +4,14 @@ DEFINES  ?=
 SEED     ?= 1
 REQUESTS ?= 4000
 PLUSARGS ?=
-RTL      := $(ROOT)/rtl/cht_pkg.sv $(ROOT)/rtl/cht_mshr_pick.sv $(ROOT)/rtl/cht_order_tickets.sv \
+RTL      := $(ROOT)/rtl/cht_pkg.sv $(ROOT)/rtl/cht_ram_1r1w.sv $(ROOT)/rtl/cht_mshr_pick.sv $(ROOT)/rtl/cht_order_tickets.sv \
             $(ROOT)/rtl/cht_mshr_entry.sv $(ROOT)/rtl/cht_mshr.sv
 TB       := tb_cht_mshr.sv
 SMALL    := +define+CHT_WAYS=8+CHT_MSHRS=16+CHT_DOMAINS=4
 CONFIG   := $(if $(DEFINES),$(subst +,_,$(subst =,_,$(DEFINES))),default)
 OBJ      := $(BUILD)/$(CONFIG)
 
-.PHONY: all run regress lint clean
+.PHONY: all run regress lint xcheck clean
 
 all: run
 
@@ -38,6 +38,9 @@ regress:
 
 lint:
 	./lint.sh
+
+xcheck:
+	./xcheck.sh
 
 clean:
 	rm -rf $(BUILD)/default $(BUILD)/_define_*

@@ -197,6 +197,17 @@ module tb_cht_mshr;
   int         tb_wb_clear_at         [ WB_ENTRIES];
   bit         ar_prev;
 
+  // the pick cycle of a command, one before the command
+  bit         pick_rsv_r;
+  bit         pick_rsv_b;
+  int         pick_r_free;
+  int         pick_b_free;
+  int         pick_dq_free;
+  bit         pick_mcmd_valid;
+  bit         pick_commit;
+  bit         pick_commit_write;
+  order_slot_t pick_commit_slot;
+
   // knobs
   bit         generate_random = 1'b0;
   int         fill_error_pct = 6;
@@ -594,10 +605,12 @@ module tb_cht_mshr;
     e = int'(mcmd.entry);
     serial = serial_of(mcmd.req);
     seen_mcmd[mcmd.kind] = seen_mcmd.exists(mcmd.kind) ? seen_mcmd[mcmd.kind] + 1 : 1;
-    if (dq_free < 3) begin
-      fail("command without three data command slots");
+    // the pick a cycle earlier reserved space for the command and one still on its way
+    if (pick_dq_free < 4 + int'(pick_mcmd_valid)) begin
+      fail("command without four data command slots beyond the one on its way");
     end
-    if (mcmd.req.is_write ? (b_free < 3 || !rsv_b || rsv_r) : (r_free < 3 || !rsv_r || rsv_b)) begin
+    if (mcmd.req.is_write ? (pick_b_free < 3 || !pick_rsv_b || pick_rsv_r) :
+        (pick_r_free < 3 || !pick_rsv_r || pick_rsv_b)) begin
       fail("command without response space reserved");
     end
     if (e_state[e] == E_HELD) begin
@@ -899,18 +912,31 @@ module tb_cht_mshr;
     replay_issue = 1'b0;
     done_snap = tb_done;
 
+    // a command commits at its pick and is queued ahead of this cycle's decision
     #1;
-    if (decide_valid) begin
-      decide();
-    end
     if (mcmd_valid) begin
       check_mcmd();
     end
-    if (dec_nxt.valid && mcmd_valid && (dec_nxt.kind == DEC_HIT || dec_nxt.kind == DEC_ERR) &&
-        dec_nxt.req.is_write == mcmd.req.is_write &&
-        dec_nxt.ticket.slot == mcmd.req.order_slot) begin
+    if (!mcmd_valid && (pick_rsv_r || pick_rsv_b)) begin
+      fail("reservation without a command");
+    end
+    if (mcmd_valid && pick_commit && pick_commit_write == mcmd.req.is_write &&
+        pick_commit_slot == mcmd.req.order_slot) begin
       fail("pipeline and MSHR commits in one slot at one edge");
     end
+    done_snap = tb_done;
+    if (decide_valid) begin
+      decide();
+    end
+    pick_rsv_r = rsv_r;
+    pick_rsv_b = rsv_b;
+    pick_r_free = int'(r_free);
+    pick_b_free = int'(b_free);
+    pick_dq_free = int'(dq_free);
+    pick_mcmd_valid = mcmd_valid;
+    pick_commit = dec_nxt.valid && (dec_nxt.kind == DEC_HIT || dec_nxt.kind == DEC_ERR);
+    pick_commit_write = dec_nxt.req.is_write;
+    pick_commit_slot = dec_nxt.ticket.slot;
 
     #1;
     arbitrate();
