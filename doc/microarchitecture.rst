@@ -314,23 +314,33 @@ invisible to the line CAM.
 Target rows
 ~~~~~~~~~~~
 
-The request fields of the targets (``mshr_target_t``) are kept in two 1R1W RAMs behind ``cht_ram_1r1w``, one for each
-reader. The target RAM has MSHRS x TARGETS rows, addressed by entry and target index, and is read for target service.
-The head RAM has one row per entry, holding target 0, and is read for REPLAY. The decision that allocates, holds, waits
-or merges writes its request into the target RAM, and into the head RAM when it is target 0, so there is one write a
-cycle. In the 256 KiB build the two RAMs are one fakeregfile_128x64 and one fakeregfile_32x46.
+The request fields of the targets (``mshr_target_t``) are kept in 1R1W RAMs behind ``cht_ram_1r1w``, with one copy for
+each reader that reads in the same cycle. The decision that allocates, holds, waits or merges writes every copy, so
+there is one write a cycle.
 
-Each entry keeps in flops what its request and due vectors need every cycle: the state, the line for the CAMs, the WAIT
-chain pointer, the writeback hazard bits, the target and served counts, the direction and order ticket of every target,
-and the error bit and domain of target 0 for a held push and for the release.
+=========== ====================== ================================== ===========================================
+RAM         Rows                   Contents                           Read
+=========== ====================== ================================== ===========================================
+target      MSHRS x TARGETS        request fields and ticket          served target, at the service pick
+ticket      MSHRS x TARGETS        direction and ticket               target behind the served one, at the pick
+head        MSHRS                  target 0 and the line              at the REPLAY or PROBE_OLD pick
+AR line     MSHRS                  line                               at the AR pick
+FILL line   MSHRS                  line                               at the FILL pick
+=========== ====================== ================================== ===========================================
+
+The head and line RAMs are written only for target 0. In the 256 KiB build the RAMs are two fakeregfile_128x64 and four
+fakeregfile_32x46 macros. Each entry keeps in flops what its request and due vectors need every cycle: the state, the
+line for the CAMs, the WAIT chain pointer, the writeback hazard bits, the target and served counts, the direction and
+ticket of its next target, and the error bit and domain of target 0 for a held push and for the release.
 
 The next target of an entry is due when its ticket equals the done counter of its slot. The entry keeps this as a flag
 rather than reading the done counters every cycle. A commit advances the done counter of one slot, so it makes due only
 the ticket one above the committed one. The pipeline's commit and the file's commit of a cycle are broadcast with that
-ticket, and an entry whose next target holds it sets its flag. A target that becomes the next one is looked up once.
-A target written by the decision uses the decide stage's lookup of the op's slot, and the target behind a served one
-uses a shared lookup for the picked entry. Both lookups take the commits of the same cycle into account. In simulation
-an assertion (``a_due_flag``) compares every flag with a lookup of the done counters.
+ticket, and an entry whose next target holds it sets its flag. A target that becomes the next one is looked up once,
+with the commits of the same cycle taken into account. A target written by the decision uses the decide stage's
+lookup of the op's slot. The ticket behind a served target arrives from the ticket RAM a cycle after the pick and is
+looked up then, so the entry is not due in that cycle and serves at most one target every other cycle. In simulation an
+assertion (``a_due_flag``) compares every flag with a lookup of the done counters.
 
 View at the decide stage
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -358,8 +368,10 @@ entry. The data path queues it ahead of the decision of its cycle, so a request 
 still responds after it. A held entry that is not due is not offered to the picker, so it never blocks a due target of
 its ID in another entry.
 
-The replay picker reads the head row in the pick cycle and offers the entry to the arbiter a cycle later. The offer
-stays on that entry while it asks, and the picker chooses the next offer among the other requesters. A fill
+The replay and FILL pickers read the head row or the line in the pick cycle and offer the entry to the arbiter a cycle
+later. An offer stays on its entry while the entry asks, and the picker chooses the next offer among the other
+requesters. A FILL offer is withheld in the cycles in which the decide stage may merge into its entry, as the FILL
+request is. The AR pick reads the line from the AR line RAM, whose read data holds ``ARADDR`` while AR waits. A fill
 answered with an error serves every target with SLVERR and frees the entry without a FILL. After the last target the entry
 requests a FILL carrying its dirty bit (a write merged or a dirty line moved in by PROBE_OLD). The FILL reserves no
 response space.

@@ -100,7 +100,7 @@ module cht_mshr
   logic           [     MSHRS-1:0]                  last;
   target_idx_t    [     MSHRS-1:0]                  next_index;
   target_ticket_t [     MSHRS-1:0]                  next_ticket;
-  target_ticket_t [     MSHRS-1:0]                  following_ticket;
+  logic           [     MSHRS-1:0]                  loading;
   logic           [     MSHRS-1:0]                  release_request;
 
   // grants and events
@@ -109,8 +109,9 @@ module cht_mshr
   logic           [     MSHRS-1:0]                  replay_grant;
   logic           [     MSHRS-1:0]                  serve_grant;
   logic           [     MSHRS-1:0]                  release_grant;
-  logic           [     MSHRS-1:0]                  line_end;
-  logic           [     MSHRS-1:0]                  wait_end;
+  logic                                             dec_line_end;
+  logic                                             dec_wait_end;
+  logic                                             serve_end_valid;
   logic           [     MSHRS-1:0]                  claim;
   logic           [     MSHRS-1:0]                  wait_match;
   logic           [     MSHRS-1:0]                  fill_candidate;
@@ -154,16 +155,21 @@ module cht_mshr
   logic                                             ar_load;
   logic                                             ar_valid_r;
   mshr_idx_t                                        ar_entry_r;
-  line_addr_t                                       ar_line_r;
+  line_addr_t                                       ar_line;
   logic                                             fill_pick_valid;
   mshr_idx_t                                        fill_pick;
+  logic                                             fill_load;
+  logic                                             fill_offer_valid_r;
+  mshr_idx_t                                        fill_offer_r;
+  mshr_idx_t                                        fill_read;
+  line_addr_t                                       fill_line;
   logic                                             replay_pick_valid;
   mshr_idx_t                                        replay_pick;
   logic                                             replay_load;
   logic                                             offer_valid_r;
   mshr_idx_t                                        offer_entry_r;
   mshr_idx_t                                        offer_read;
-  mshr_target_t                                     head_row;
+  mshr_head_t                                       head_row;
   logic                                             serve_pick_valid;
   mshr_idx_t                                        serve_pick;
   logic                                             release_pick_valid;
@@ -171,18 +177,19 @@ module cht_mshr
 
   // target rows
   logic                                             target_write;
+  logic                                             head_write;
   target_idx_t                                      write_index;
   mshr_target_t                                     incoming;
   logic           [     MSHRS-1:0]                  entry_write;
 
   // due tracking
   logic                                             incoming_due;
-  logic                                             following_due;
+  logic                                             load_due;
   logic           [           1:0]                  due_valid;
   target_ticket_t [           1:0]                  due_ticket;
   target_ticket_t                                   serve_ticket;
-  target_ticket_t                                   serve_following;
-  seq_t                                             following_done;
+  target_ticket_t                                   load_ticket;
+  seq_t                                             load_done;
 
   // service, picked in one cycle and issued in the next
   logic                                             r_space;
@@ -224,13 +231,16 @@ module cht_mshr
         .i_replay_grant    (replay_grant[e]),
         .i_serve           (serve_grant[e]),
         .i_release_grant   (release_grant[e]),
-        .i_line_end        (line_end),
-        .i_wait_end        (wait_end),
+        .i_dec_line_end    (dec_line_end),
+        .i_dec_wait_end    (dec_wait_end),
+        .i_serve_end_valid (serve_end_valid),
+        .i_serve_end_entry (serve_pick),
         .i_write           (entry_write[e]),
         .i_write_index     (write_index),
         .i_incoming        (incoming),
         .i_incoming_due    (incoming_due),
-        .i_following_due   (following_due),
+        .i_load_ticket     (load_ticket),
+        .i_load_due        (load_due),
         .i_due_valid       (due_valid),
         .i_due_ticket      (due_ticket),
         .o_free            (free[e]),
@@ -258,7 +268,7 @@ module cht_mshr
         .o_last            (last[e]),
         .o_next_index      (next_index[e]),
         .o_next_ticket     (next_ticket[e]),
-        .o_following_ticket(following_ticket[e]),
+        .o_loading         (loading[e]),
         .o_release_request (release_request[e])
     );
   end
@@ -290,6 +300,7 @@ module cht_mshr
        (i_dec_nxt.kind == DEC_MISS_ALLOC) || (i_dec_nxt.kind == DEC_MISS_MERGE) ||
        ((i_dec_nxt.kind == DEC_WAIT) && (i_dec_nxt.op != OP_REPLAY)));
   assign write_index = (i_dec_nxt.kind == DEC_MISS_MERGE) ? i_dec_nxt.target : '0;
+  assign head_write = target_write && (write_index == '0);
 
   always_comb begin
     incoming.is_write   = i_dec_nxt.req.is_write;
@@ -306,7 +317,8 @@ module cht_mshr
     end
   end
 
-  // every target for the service reader, the heads again for the replay reader
+  // every target for the service reader, the heads with their lines again for the replay reader,
+  // and the lines once more for the AR and FILL readers
   cht_ram_1r1w #(
       .DEPTH(MSHRS * TARGETS),
       .WIDTH($bits(mshr_target_t))
@@ -322,24 +334,37 @@ module cht_mshr
 
   cht_ram_1r1w #(
       .DEPTH(MSHRS),
-      .WIDTH($bits(mshr_target_t))
+      .WIDTH($bits(mshr_head_t))
   ) u_head_ram (
       .i_clk  (i_clk),
       .i_re   (1'b1),
       .i_raddr(offer_read),
       .o_rdata(head_row),
-      .i_we   (target_write && (write_index == '0)),
+      .i_we   (head_write),
       .i_waddr(i_dec_nxt.entry),
-      .i_wdata(incoming)
+      .i_wdata({i_dec_nxt.req.line, incoming})
+  );
+
+  // the ticket behind the served target, for the entry to load a cycle later
+  cht_ram_1r1w #(
+      .DEPTH(MSHRS * TARGETS),
+      .WIDTH($bits(target_ticket_t))
+  ) u_ticket_ram (
+      .i_clk  (i_clk),
+      .i_re   (serve_pick_valid),
+      .i_raddr({serve_pick, next_index[serve_pick] + 1'b1}),
+      .o_rdata(load_ticket),
+      .i_we   (target_write),
+      .i_waddr({i_dec_nxt.entry, write_index}),
+      .i_wdata({incoming.is_write, incoming.ticket})
   );
 
   // due tracking
-  // A commit makes the ticket one ahead of it due. A target that becomes the next one of its
-  // entry looks up its slot once: the decision's target through the decide stage's lookup, the
-  // target after a served one through the lookup below.
+  // A commit makes the ticket one above it due. A target that becomes the next one of its entry
+  // looks up its slot once: the decision's target through the decide stage's lookup, the target
+  // behind a served one when its ticket arrives from the rows.
   assign serve_ticket = next_ticket[serve_pick];
-  assign serve_following = following_ticket[serve_pick];
-  assign following_done = done_count[serve_following.is_write][serve_following.ticket.slot];
+  assign load_done = done_count[load_ticket.is_write][load_ticket.ticket.slot];
 
   always_comb begin
     due_valid[0] = pipe_commit;
@@ -352,9 +377,9 @@ module cht_mshr
     due_ticket[1].ticket.seq = serve_ticket.ticket.seq + 1'b1;
     incoming_due = (i_dec_nxt.ticket.seq == decide_done) ||
         (due_valid[1] && (due_ticket[1] == {i_dec_nxt.req.is_write, i_dec_nxt.ticket}));
-    following_due = (serve_following.ticket.seq == following_done) ||
-        (due_valid[0] && (due_ticket[0] == serve_following)) ||
-        (due_valid[1] && (due_ticket[1] == serve_following));
+    load_due = (load_ticket.ticket.seq == load_done) ||
+        (due_valid[0] && (due_ticket[0] == load_ticket)) ||
+        (due_valid[1] && (due_ticket[1] == load_ticket));
   end
 
   // line CAM at the compare stage
@@ -466,16 +491,12 @@ module cht_mshr
   end
 
   // wake events
-  always_comb begin
-    for (int e = 0; e < MSHRS; e++) begin
-      line_end[e] = (i_dec_nxt.valid && (i_dec_nxt.src_entry == mshr_idx_t'(e)) &&
-                     ((i_dec_nxt.kind == DEC_FILL) || (i_dec_nxt.kind == DEC_FILL_BYPASS))) ||
-          (serve_grant[e] && !held[e] && fill_error[e] && last[e]);
-      wait_end[e] = i_dec_nxt.valid && (i_dec_nxt.op == OP_REPLAY) &&
-          (i_dec_nxt.src_entry == mshr_idx_t'(e)) && (i_dec_nxt.kind != DEC_WAIT) &&
-          (i_dec_nxt.kind != DEC_NONE);
-    end
-  end
+  assign dec_line_end = i_dec_nxt.valid &&
+      ((i_dec_nxt.kind == DEC_FILL) || (i_dec_nxt.kind == DEC_FILL_BYPASS));
+  assign dec_wait_end = i_dec_nxt.valid && (i_dec_nxt.op == OP_REPLAY) &&
+      (i_dec_nxt.kind != DEC_WAIT) && (i_dec_nxt.kind != DEC_NONE);
+  assign serve_end_valid = serve_pick_valid && !held[serve_pick] && fill_error[serve_pick] &&
+      last[serve_pick];
 
   // downstream reads
   cht_mshr_pick #(
@@ -500,29 +521,47 @@ module cht_mshr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_valid_r <= 1'b0;
+      ar_entry_r <= '0;
     end else if (ar_load) begin
       ar_valid_r <= 1'b1;
+      ar_entry_r <= ar_pick;
     end else if (i_m_arready) begin
       ar_valid_r <= 1'b0;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (ar_load) begin
-      ar_entry_r <= ar_pick;
-      ar_line_r  <= line[ar_pick];
-    end
-  end
+  // the read data holds the address while AR waits
+  cht_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(LINE_ADDR_BITS)
+  ) u_ar_line_ram (
+      .i_clk  (i_clk),
+      .i_re   (ar_load),
+      .i_raddr(ar_pick),
+      .o_rdata(ar_line),
+      .i_we   (head_write),
+      .i_waddr(i_dec_nxt.entry),
+      .i_wdata(i_dec_nxt.req.line)
+  );
 
   assign o_m_arvalid = ar_valid_r;
   assign o_m_arid    = ID_BITS'(ar_entry_r);
-  assign o_m_araddr  = {ar_line_r, {OFFSET_BITS{1'b0}}};
+  assign o_m_araddr  = {ar_line, {OFFSET_BITS{1'b0}}};
   assign o_m_arlen   = AR_LEN;
   assign o_m_arsize  = AR_SIZE;
   assign o_m_arburst = BURST_INCR;
 
   // fill requests
-  assign fill_candidate = fill_request & ~claim;
+  // The line is read in the cycle of the pick, so an entry is offered a cycle after its pick. The
+  // offer is withheld in every cycle in which the decide stage may merge into the entry.
+  assign fill_load = !o_fill_valid || i_fill_issue;
+
+  always_comb begin
+    fill_candidate = fill_request & ~claim;
+    if (fill_offer_valid_r) begin
+      fill_candidate[fill_offer_r] = 1'b0;
+    end
+  end
 
   cht_mshr_pick #(
       .COUNT(MSHRS)
@@ -530,20 +569,45 @@ module cht_mshr
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_request(fill_candidate),
-      .i_advance(i_fill_issue),
+      .i_advance(fill_load && fill_pick_valid),
       .o_valid  (fill_pick_valid),
       .o_index  (fill_pick)
   );
 
+  assign fill_read = fill_load ? fill_pick : fill_offer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_offer_valid_r <= 1'b0;
+      fill_offer_r       <= '0;
+    end else if (fill_load) begin
+      fill_offer_valid_r <= fill_pick_valid;
+      fill_offer_r       <= fill_pick;
+    end
+  end
+
+  cht_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(LINE_ADDR_BITS)
+  ) u_fill_line_ram (
+      .i_clk  (i_clk),
+      .i_re   (1'b1),
+      .i_raddr(fill_read),
+      .o_rdata(fill_line),
+      .i_we   (head_write),
+      .i_waddr(i_dec_nxt.entry),
+      .i_wdata(i_dec_nxt.req.line)
+  );
+
   always_comb begin
-    o_fill_valid         = fill_pick_valid;
+    o_fill_valid         = fill_offer_valid_r && fill_request[fill_offer_r] && !claim[fill_offer_r];
     o_fill_op            = '0;
-    o_fill_op.entry      = fill_pick;
-    o_fill_op.req.line   = line[fill_pick];
-    o_fill_op.req.domain = owner[fill_pick];
-    o_fill_op.fill_dirty = dirty[fill_pick];
+    o_fill_op.entry      = fill_offer_r;
+    o_fill_op.req.line   = fill_line;
+    o_fill_op.req.domain = owner[fill_offer_r];
+    o_fill_op.fill_dirty = dirty[fill_offer_r];
     for (int e = 0; e < MSHRS; e++) begin
-      fill_grant[e] = i_fill_issue && (fill_pick == mshr_idx_t'(e));
+      fill_grant[e] = i_fill_issue && (fill_offer_r == mshr_idx_t'(e));
     end
   end
 
@@ -587,20 +651,20 @@ module cht_mshr
     o_replay_is_probe    = is_probe[offer_entry_r];
     o_replay_op          = '0;
     o_replay_op.entry    = offer_entry_r;
-    o_replay_op.req.line = line[offer_entry_r];
+    o_replay_op.req.line = head_row.line;
     if (o_replay_is_probe) begin
       o_replay_op.req.domain = owner[offer_entry_r];
     end else begin
-      o_replay_op.req.is_write   = head_row.is_write;
-      o_replay_op.req.is_error   = head_row.is_error;
-      o_replay_op.req.first_half = head_row.first_half;
-      o_replay_op.req.len        = head_row.len;
-      o_replay_op.req.full_line  = head_row.full_line;
-      o_replay_op.req.id         = head_row.id;
-      o_replay_op.req.domain     = head_row.domain;
-      o_replay_op.req.wdb_slot   = head_row.wdb_slot;
-      o_replay_op.req.order_slot = head_row.ticket.slot;
-      o_replay_op.ticket         = head_row.ticket;
+      o_replay_op.req.is_write   = head_row.target.is_write;
+      o_replay_op.req.is_error   = head_row.target.is_error;
+      o_replay_op.req.first_half = head_row.target.first_half;
+      o_replay_op.req.len        = head_row.target.len;
+      o_replay_op.req.full_line  = head_row.target.full_line;
+      o_replay_op.req.id         = head_row.target.id;
+      o_replay_op.req.domain     = head_row.target.domain;
+      o_replay_op.req.wdb_slot   = head_row.target.wdb_slot;
+      o_replay_op.req.order_slot = head_row.target.ticket.slot;
+      o_replay_op.ticket         = head_row.target.ticket;
     end
     for (int e = 0; e < MSHRS; e++) begin
       replay_grant[e] = i_replay_issue && (offer_entry_r == mshr_idx_t'(e));
@@ -784,7 +848,7 @@ module cht_mshr
   a_replay_issue_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay_issue |-> o_replay_valid);
   a_fill_no_hazard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_issue |-> !hazard[fill_pick]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_issue |-> !hazard[fill_offer_r]);
   a_take_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_ticket |-> i_dec_nxt.ticket.seq ==
@@ -810,13 +874,14 @@ module cht_mshr
   for (genvar e = 0; e < MSHRS; e++) begin : g_due_check
     a_due_flag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_request[e] |-> due[e] == (next_ticket[e].ticket.seq ==
+      serve_request[e] && !loading[e] |-> due[e] == (next_ticket[e].ticket.seq ==
         done_count[next_ticket[e].is_write][next_ticket[e].ticket.slot]));
   end
 
   // the read rows against a copy of the targets kept in flops
   mshr_target_t [MSHRS-1:0][TARGETS-1:0] shadow_r;
   mshr_target_t                          serve_expect_r;
+  line_addr_t                            ar_expect_r;
   logic         [MSHRS-1:0]              head_written_r;
 
   always_ff @(posedge i_clk) begin
@@ -825,6 +890,9 @@ module cht_mshr
     end
     if (serve_pick_valid) begin
       serve_expect_r <= shadow_r[serve_pick][next_index[serve_pick]];
+    end
+    if (ar_load) begin
+      ar_expect_r <= line[ar_pick];
     end
   end
 
@@ -852,7 +920,13 @@ module cht_mshr
   a_replay_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_replay_valid && !o_replay_is_probe |->
-      (head_row == shadow_r[offer_entry_r][0]) && !head_written_r[offer_entry_r]);
+      (head_row.target == shadow_r[offer_entry_r][0]) && (head_row.line == line[offer_entry_r]) &&
+      !head_written_r[offer_entry_r]);
+  a_fill_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_valid |-> fill_line == line[fill_offer_r]);
+  a_ar_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_arvalid |-> ar_line == ar_expect_r);
   a_replay_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_replay_issue |-> offer_valid_r && replay_request[offer_entry_r]);

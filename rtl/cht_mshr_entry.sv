@@ -36,9 +36,11 @@ module cht_mshr_entry
     input logic i_serve,
     input logic i_release_grant,
 
-    // predecessor events by entry index
-    input logic [MSHRS-1:0] i_line_end,
-    input logic [MSHRS-1:0] i_wait_end,
+    // predecessor events, the decision's on its source entry
+    input logic      i_dec_line_end,
+    input logic      i_dec_wait_end,
+    input logic      i_serve_end_valid,
+    input mshr_idx_t i_serve_end_entry,
 
     // target written by the decision, and due changes
     input logic                 i_write,
@@ -48,7 +50,8 @@ module cht_mshr_entry
     input mshr_target_t         i_incoming,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                 i_incoming_due,
-    input logic                 i_following_due,
+    input target_ticket_t       i_load_ticket,
+    input logic                 i_load_due,
     input logic           [1:0] i_due_valid,
     input target_ticket_t [1:0] i_due_ticket,
 
@@ -80,7 +83,7 @@ module cht_mshr_entry
     output logic           o_last,
     output target_idx_t    o_next_index,
     output target_ticket_t o_next_ticket,
-    output target_ticket_t o_following_ticket,
+    output logic           o_loading,
     output logic           o_release_request
 );
 
@@ -132,7 +135,9 @@ module cht_mshr_entry
   logic                            due_nxt;
   logic                            head_error_r;
   owner_t                          head_domain_r;
-  target_ticket_t [   TARGETS-1:0] ticket_r;
+  target_ticket_t                  next_ticket_r;
+  logic                            loading_r;
+  logic                            loading_nxt;
 
   logic                            live;
   logic                            wb_set_hit;
@@ -145,6 +150,8 @@ module cht_mshr_entry
   logic                            fresh;
   logic                            advance;
   logic                            woken;
+  logic                            source_event;
+  logic                            serve_event;
 
   // state classes
   assign live = (state_r == ST_PROBE) || (state_r == ST_MISS) || (state_r == ST_READY) ||
@@ -157,7 +164,7 @@ module cht_mshr_entry
   assign replay = i_dec_nxt.op == OP_REPLAY;
   assign full_write = i_dec_nxt.req.is_write && i_dec_nxt.req.full_line;
 
-  assign held_read = !ticket_r[0].is_write && !head_error_r;
+  assign held_read = !next_ticket_r.is_write && !head_error_r;
 
   always_comb begin
     state_nxt      = state_r;
@@ -174,6 +181,8 @@ module cht_mshr_entry
     pred_wait_nxt  = pred_wait_r;
     wake_nxt       = wake_r;
     tail_nxt       = tail_r;
+    source_event   = 1'b0;
+    serve_event    = 1'b0;
 
     // walk end
     if ((state_r == ST_PROBE) && !issued_r && !i_walking) begin
@@ -309,8 +318,11 @@ module cht_mshr_entry
     end
 
     // predecessor events are latched because indices get reused
+    source_event = i_dec_nxt.src_entry == pred_nxt;
+    serve_event  = i_serve_end_valid && (i_serve_end_entry == pred_nxt);
     if (state_nxt == ST_WAIT) begin
-      if (pred_wait_nxt ? i_wait_end[pred_nxt] : i_line_end[pred_nxt]) begin
+      if (pred_wait_nxt ? (i_dec_wait_end && source_event) :
+          ((i_dec_line_end && source_event) || serve_event)) begin
         wake_nxt = 1'b1;
       end
     end else begin
@@ -320,10 +332,13 @@ module cht_mshr_entry
 
   // due state of the next target
   // Only the commit of the ticket one ahead makes a waiting ticket due, so the flag follows the
-  // commit broadcasts, and a target that becomes the next one is looked up once by the file.
+  // commit broadcasts, and a target that becomes the next one is looked up once by the file. The
+  // ticket behind a served target is read from the rows, so it arrives a cycle after the pick, and
+  // the entry is not due in that cycle.
   assign pending = (served_r < count_r) || (state_r == ST_HELD);
-  assign fresh   = i_write && (COUNT_BITS'(i_write_index) == served_nxt);
+  assign fresh = i_write && (COUNT_BITS'(i_write_index) == served_nxt);
   assign advance = i_serve && (state_r != ST_HELD);
+  assign loading_nxt = advance && !fresh && (served_nxt < count_nxt);
 
   always_comb begin
     woken = 1'b0;
@@ -337,8 +352,10 @@ module cht_mshr_entry
   always_comb begin
     if (fresh) begin
       due_nxt = i_incoming_due;
+    end else if (loading_r) begin
+      due_nxt = i_load_due;
     end else if (advance) begin
-      due_nxt = i_following_due;
+      due_nxt = 1'b0;
     end else begin
       due_nxt = due_r || (pending && woken);
     end
@@ -360,6 +377,7 @@ module cht_mshr_entry
       wake_r       <= 1'b0;
       tail_r       <= 1'b0;
       due_r        <= 1'b0;
+      loading_r    <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       dirty_r      <= dirty_nxt;
@@ -374,6 +392,7 @@ module cht_mshr_entry
       wake_r       <= wake_nxt;
       tail_r       <= tail_nxt;
       due_r        <= due_nxt;
+      loading_r    <= loading_nxt;
     end
   end
 
@@ -383,15 +402,17 @@ module cht_mshr_entry
     owner_r <= owner_nxt;
   end
 
-  // tickets, and the head fields that a release and a held push read
+  // next ticket, and the head fields that a release and a held push read
   always_ff @(posedge i_clk) begin
-    if (i_write) begin
-      ticket_r[i_write_index].is_write <= i_incoming.is_write;
-      ticket_r[i_write_index].ticket   <= i_incoming.ticket;
-      if (i_write_index == '0) begin
-        head_error_r  <= i_incoming.is_error;
-        head_domain_r <= i_incoming.domain;
-      end
+    if (fresh) begin
+      next_ticket_r.is_write <= i_incoming.is_write;
+      next_ticket_r.ticket   <= i_incoming.ticket;
+    end else if (loading_r) begin
+      next_ticket_r <= i_load_ticket;
+    end
+    if (i_write && (i_write_index == '0)) begin
+      head_error_r  <= i_incoming.is_error;
+      head_domain_r <= i_incoming.domain;
     end
   end
 
@@ -429,8 +450,8 @@ module cht_mshr_entry
 
   assign o_due = due_r;
   assign o_next_index = served_r[TARGET_BITS-1:0];
-  assign o_next_ticket = ticket_r[served_r[TARGET_BITS-1:0]];
-  assign o_following_ticket = ticket_r[served_r[TARGET_BITS-1:0]+1'b1];
+  assign o_next_ticket = next_ticket_r;
+  assign o_loading = loading_r;
 
 `ifndef SYNTHESIS
   a_alloc_from_free :

@@ -25,16 +25,18 @@ module cht_order_tickets
       issue_r <= '0;
       done_r  <= '0;
     end else begin
-      if (i_take_valid) begin
-        issue_r[i_take_write][i_take_slot] <= issue_r[i_take_write][i_take_slot] + 1'b1;
-      end
-      if (i_pipe_commit_valid) begin
-        done_r[i_pipe_commit_write][i_pipe_commit_slot] <=
-            done_r[i_pipe_commit_write][i_pipe_commit_slot] + 1'b1;
-      end
-      if (i_mshr_commit_valid) begin
-        done_r[i_mshr_commit_write][i_mshr_commit_slot] <=
-            done_r[i_mshr_commit_write][i_mshr_commit_slot] + 1'b1;
+      for (int w = 0; w < 2; w++) begin
+        for (int s = 0; s < ORDER_SLOTS; s++) begin
+          if (i_take_valid && (i_take_write == w[0]) && (i_take_slot == order_slot_t'(s))) begin
+            issue_r[w][s] <= issue_r[w][s] + 1'b1;
+          end
+          if ((i_pipe_commit_valid && (i_pipe_commit_write == w[0]) &&
+               (i_pipe_commit_slot == order_slot_t'(s))) ||
+              (i_mshr_commit_valid && (i_mshr_commit_write == w[0]) &&
+               (i_mshr_commit_slot == order_slot_t'(s)))) begin
+            done_r[w][s] <= done_r[w][s] + 1'b1;
+          end
+        end
       end
     end
   end

@@ -257,6 +257,12 @@ package cht_pkg;
     ticket_t    ticket;
   } mshr_target_t;
 
+  // head row, target 0 with the entry's line
+  typedef struct packed {
+    line_addr_t   line;
+    mshr_target_t target;
+  } mshr_head_t;
+
   // order ticket of a target with its direction
   typedef struct packed {
     logic    is_write;
