@@ -311,6 +311,12 @@ not protected by these holds. They read the entry's state again at the decide st
 FILL issued in the meantime takes a WAIT, and one whose entry was closed allocates a new entry. A DRAIN entry is
 invisible to the line CAM.
 
+The file qualifies the payloads of its inputs with their valid bits (the ops at the compare and decide stages, the
+decision, the data path events and the writeback lines), because the registers behind them are not reset. It resets the
+line, the next ticket and the error bit of target 0 of every entry, which the CAMs and the request logic read in every
+cycle, so every valid and reservation it drives is known once reset ends, whatever values the RAMs and the unreset
+payload flops start with.
+
 Target rows
 ~~~~~~~~~~~
 
@@ -721,15 +727,15 @@ unbounded.
 =================== ======================================= ============ =========== ====== ========
 Run                 Properties                              Engine       Depth       Result Time (s)
 =================== ======================================= ============ =========== ====== ========
-cht_mshr.lines      a_unique_line                           smtbmc yices BMC, 12     pass   76
-cht_mshr.targets    a_alloc_empty to a_mshr_push_order      smtbmc yices BMC, 10     pass   83
-cht_mshr.hazards    a_read_after_writeback,                 smtbmc yices BMC, 9      pass   31
+cht_mshr.lines      a_unique_line                           smtbmc yices BMC, 12     pass   74
+cht_mshr.targets    a_alloc_empty to a_mshr_push_order      smtbmc yices BMC, 10     pass   60
+cht_mshr.hazards    a_read_after_writeback,                 smtbmc yices BMC, 10     pass   54
                     a_fill_after_writeback
-cht_mshr.covers     c_merge, c_read, c_serve_read,          smtbmc yices cover, 10   pass   65
+cht_mshr.covers     c_merge, c_read, c_serve_read,          smtbmc yices cover, 10   pass   58
                     c_fill_during_writeback
 cht_dp_wb_buf       all five                                abc bmc3     BMC, 13     pass   47
 cht_up_admit        all four                                abc pdr      unbounded   pass   8
-cht_mshr_pick       both, COUNT 4                           abc pdr      unbounded   pass   4
+cht_mshr_pick       both, COUNT 4                           abc pdr      unbounded   pass   5
 cht_up_order.checks all eight                               abc bmc3     BMC, 12     pass   141
 cht_up_order.covers c_join, c_partition_full, c_reuse       smtbmc yices cover, 12   pass   2
 m20                 equivalence of ``cht_dp_cmdq``          eqy, sat     --          pass   84
@@ -739,10 +745,9 @@ The whole target took about 2 minutes with the order table run at depth 8 (14 se
 12 and run alone. The MSHR proof sees the compare stage's hits as free inputs rather than computing them
 from free tag rows, which made each run faster than before at the same depth. Because the pipeline is one stage
 longer, the same depth holds one decision fewer. The cover run shows that the bounded MSHR runs reach a merge by cycle
-7, an AR and a FILL issued while a writeback is outstanding by cycle 8, and a read served from the file by cycle 9,
-because the command leaves a cycle after its pick. The targets and cover runs are one cycle deeper than the others for
-that reason. The five MSHR runs were last run together with ``JOBS=2`` on a heavily loaded machine, which explains
-their longer times. The MSHR runs
+7, an AR by cycle 8, and a FILL issued while a writeback is outstanding and a read served from the file by cycle 9,
+because both leave the file a cycle after their pick. The targets, hazards and cover runs are one cycle deeper than
+before for that reason. The times of the MSHR runs were taken with ``JOBS=2`` on a heavily loaded machine, the hazards run alone. The MSHR runs
 do not reach a FILL decision, a WAIT replay or the reuse of an entry, which take more cycles from reset than the
 depths above. The same properties are checked over those sequences at full size in every top-level test. For the
 writeback buffer, abc pdr did not converge within two minutes and k-induction to depth 12 did not close without

@@ -11,7 +11,7 @@ hazards: mode bmc
 covers: mode cover
 lines: depth 12
 targets: depth 10
-hazards: depth 9
+hazards: depth 10
 covers: depth 10
 timeout 480
 

@@ -6,13 +6,10 @@ module cht_mshr
     input logic i_walking,
 
     // compare and decide stages
-    /* verilator lint_off UNUSEDSIGNAL */
-    // only the line, order slot, ticket and entry of the ops are looked up
     input  logic       i_compare_valid,
     input  op_t        i_compare_op,
     input  logic       i_decide_valid,
     input  op_t        i_decide_op,
-    /* verilator lint_on UNUSEDSIGNAL */
     output mshr_view_t o_view,
     input  dec_t       i_dec_nxt,
 
@@ -73,6 +70,21 @@ module cht_mshr
   // The command enters the queue a cycle after the pick, behind an arbiter issue that the count
   // may not show yet, so the queue needs one slot more, and one for a command still on its way.
   localparam int unsigned QUEUE_ROOM = SERVE_ROOM + 1;
+
+  // payloads are qualified by their valid bits, because the registers behind them are not reset
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the line, order slot, ticket and entry of the ops are looked up
+  op_t                                              compare_op;
+  op_t                                              decide_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dec_t                                             decision;
+  mshr_idx_t                                        fill_done_entry;
+  logic                                             fill_done_err;
+  mshr_idx_t                                        fb_release_entry;
+  wb_idx_t                                          wb_set_idx;
+  line_addr_t                                       wb_set_line;
+  wb_idx_t                                          wb_clr_idx;
+  line_addr_t     [WB_ENTRIES-1:0]                  wb_line;
 
   // entry status
   logic           [     MSHRS-1:0]                  free;
@@ -188,6 +200,7 @@ module cht_mshr
   logic           [           1:0]                  due_valid;
   target_ticket_t [           1:0]                  due_ticket;
   target_ticket_t                                   serve_ticket;
+  target_ticket_t                                   load_row;
   target_ticket_t                                   load_ticket;
   seq_t                                             load_done;
 
@@ -205,6 +218,22 @@ module cht_mshr
   logic                                             mcmd_last_r;
   mshr_target_t                                     served_row;
 
+  // qualified payloads
+  always_comb begin
+    compare_op       = i_compare_valid ? i_compare_op : '0;
+    decide_op        = i_decide_valid ? i_decide_op : '0;
+    decision         = i_dec_nxt.valid ? i_dec_nxt : '0;
+    fill_done_entry  = i_fill_done_valid ? i_fill_done_entry : '0;
+    fill_done_err    = i_fill_done_valid && i_fill_done_err;
+    fb_release_entry = i_fb_release_valid ? i_fb_release_entry : '0;
+    wb_set_idx       = i_wb_set_valid ? i_wb_set_idx : '0;
+    wb_set_line      = i_wb_set_valid ? i_wb_set_line : '0;
+    wb_clr_idx       = i_wb_clr_valid ? i_wb_clr_idx : '0;
+    for (int k = 0; k < WB_ENTRIES; k++) begin
+      wb_line[k] = i_wb_line_valid[k] ? i_wb_line[k] : '0;
+    end
+  end
+
   // entries
   for (genvar e = 0; e < MSHRS; e++) begin : g_entry
     cht_mshr_entry #(
@@ -213,19 +242,19 @@ module cht_mshr
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_walking         (i_walking),
-        .i_compare_line    (i_compare_op.req.line),
-        .i_dec_nxt         (i_dec_nxt),
+        .i_compare_line    (compare_op.req.line),
+        .i_dec_nxt         (decision),
         .i_alloc_hazard    (alloc_hazard),
         .i_wb_set_valid    (i_wb_set_valid),
-        .i_wb_set_idx      (i_wb_set_idx),
-        .i_wb_set_line     (i_wb_set_line),
+        .i_wb_set_idx      (wb_set_idx),
+        .i_wb_set_line     (wb_set_line),
         .i_wb_clr_valid    (i_wb_clr_valid),
-        .i_wb_clr_idx      (i_wb_clr_idx),
+        .i_wb_clr_idx      (wb_clr_idx),
         .i_fill_done_valid (i_fill_done_valid),
-        .i_fill_done_entry (i_fill_done_entry),
-        .i_fill_done_err   (i_fill_done_err),
+        .i_fill_done_entry (fill_done_entry),
+        .i_fill_done_err   (fill_done_err),
         .i_fb_release_valid(i_fb_release_valid),
-        .i_fb_release_entry(i_fb_release_entry),
+        .i_fb_release_entry(fb_release_entry),
         .i_ar_grant        (ar_grant[e]),
         .i_fill_grant      (fill_grant[e]),
         .i_replay_grant    (replay_grant[e]),
@@ -274,19 +303,18 @@ module cht_mshr
   end
 
   // order tickets
-  assign take_ticket = i_dec_nxt.valid && (i_dec_nxt.op == OP_NEW) && i_dec_nxt.first;
-  assign pipe_commit = i_dec_nxt.valid &&
-      ((i_dec_nxt.kind == DEC_HIT) || (i_dec_nxt.kind == DEC_ERR));
+  assign take_ticket = decision.valid && (decision.op == OP_NEW) && decision.first;
+  assign pipe_commit = decision.valid && ((decision.kind == DEC_HIT) || (decision.kind == DEC_ERR));
 
   cht_order_tickets u_order (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_take_valid       (take_ticket),
-      .i_take_write       (i_dec_nxt.req.is_write),
-      .i_take_slot        (i_dec_nxt.ticket.slot),
+      .i_take_write       (decision.req.is_write),
+      .i_take_slot        (decision.ticket.slot),
       .i_pipe_commit_valid(pipe_commit),
-      .i_pipe_commit_write(i_dec_nxt.req.is_write),
-      .i_pipe_commit_slot (i_dec_nxt.ticket.slot),
+      .i_pipe_commit_write(decision.req.is_write),
+      .i_pipe_commit_slot (decision.ticket.slot),
       .i_mshr_commit_valid(serve_pick_valid),
       .i_mshr_commit_write(serve_ticket.is_write),
       .i_mshr_commit_slot (serve_ticket.ticket.slot),
@@ -295,25 +323,25 @@ module cht_mshr
   );
 
   // target rows, one write a decision
-  assign target_write = i_dec_nxt.valid &&
-      ((i_dec_nxt.kind == DEC_HIT_HOLD) || (i_dec_nxt.kind == DEC_ERR_HOLD) ||
-       (i_dec_nxt.kind == DEC_MISS_ALLOC) || (i_dec_nxt.kind == DEC_MISS_MERGE) ||
-       ((i_dec_nxt.kind == DEC_WAIT) && (i_dec_nxt.op != OP_REPLAY)));
-  assign write_index = (i_dec_nxt.kind == DEC_MISS_MERGE) ? i_dec_nxt.target : '0;
+  assign target_write = decision.valid &&
+      ((decision.kind == DEC_HIT_HOLD) || (decision.kind == DEC_ERR_HOLD) ||
+       (decision.kind == DEC_MISS_ALLOC) || (decision.kind == DEC_MISS_MERGE) ||
+       ((decision.kind == DEC_WAIT) && (decision.op != OP_REPLAY)));
+  assign write_index = (decision.kind == DEC_MISS_MERGE) ? decision.target : '0;
   assign head_write = target_write && (write_index == '0);
 
   always_comb begin
-    incoming.is_write   = i_dec_nxt.req.is_write;
-    incoming.is_error   = i_dec_nxt.req.is_error || (i_dec_nxt.kind == DEC_ERR_HOLD);
-    incoming.first_half = i_dec_nxt.req.first_half;
-    incoming.len        = i_dec_nxt.req.len;
-    incoming.full_line  = i_dec_nxt.req.full_line;
-    incoming.id         = i_dec_nxt.req.id;
-    incoming.domain     = i_dec_nxt.req.domain;
-    incoming.wdb_slot   = i_dec_nxt.req.wdb_slot;
-    incoming.ticket     = i_dec_nxt.ticket;
+    incoming.is_write   = decision.req.is_write;
+    incoming.is_error   = decision.req.is_error || (decision.kind == DEC_ERR_HOLD);
+    incoming.first_half = decision.req.first_half;
+    incoming.len        = decision.req.len;
+    incoming.full_line  = decision.req.full_line;
+    incoming.id         = decision.req.id;
+    incoming.domain     = decision.req.domain;
+    incoming.wdb_slot   = decision.req.wdb_slot;
+    incoming.ticket     = decision.ticket;
     for (int e = 0; e < MSHRS; e++) begin
-      entry_write[e] = target_write && (i_dec_nxt.entry == mshr_idx_t'(e));
+      entry_write[e] = target_write && (decision.entry == mshr_idx_t'(e));
     end
   end
 
@@ -328,7 +356,7 @@ module cht_mshr
       .i_raddr({serve_pick, next_index[serve_pick]}),
       .o_rdata(served_row),
       .i_we   (target_write),
-      .i_waddr({i_dec_nxt.entry, write_index}),
+      .i_waddr({decision.entry, write_index}),
       .i_wdata(incoming)
   );
 
@@ -341,8 +369,8 @@ module cht_mshr
       .i_raddr(offer_read),
       .o_rdata(head_row),
       .i_we   (head_write),
-      .i_waddr(i_dec_nxt.entry),
-      .i_wdata({i_dec_nxt.req.line, incoming})
+      .i_waddr(decision.entry),
+      .i_wdata({decision.req.line, incoming})
   );
 
   // the ticket behind the served target, for the entry to load a cycle later
@@ -353,9 +381,9 @@ module cht_mshr
       .i_clk  (i_clk),
       .i_re   (serve_pick_valid),
       .i_raddr({serve_pick, next_index[serve_pick] + 1'b1}),
-      .o_rdata(load_ticket),
+      .o_rdata(load_row),
       .i_we   (target_write),
-      .i_waddr({i_dec_nxt.entry, write_index}),
+      .i_waddr({decision.entry, write_index}),
       .i_wdata({incoming.is_write, incoming.ticket})
   );
 
@@ -364,19 +392,21 @@ module cht_mshr
   // looks up its slot once: the decision's target through the decide stage's lookup, the target
   // behind a served one when its ticket arrives from the rows.
   assign serve_ticket = next_ticket[serve_pick];
+  // a row that no entry loads may never have been written
+  assign load_ticket = (mcmd_valid_r && loading[mcmd_entry_r]) ? load_row : '0;
   assign load_done = done_count[load_ticket.is_write][load_ticket.ticket.slot];
 
   always_comb begin
     due_valid[0] = pipe_commit;
-    due_ticket[0].is_write = i_dec_nxt.req.is_write;
-    due_ticket[0].ticket.slot = i_dec_nxt.ticket.slot;
-    due_ticket[0].ticket.seq = i_dec_nxt.ticket.seq + 1'b1;
+    due_ticket[0].is_write = decision.req.is_write;
+    due_ticket[0].ticket.slot = decision.ticket.slot;
+    due_ticket[0].ticket.seq = decision.ticket.seq + 1'b1;
     due_valid[1] = serve_pick_valid;
     due_ticket[1].is_write = serve_ticket.is_write;
     due_ticket[1].ticket.slot = serve_ticket.ticket.slot;
     due_ticket[1].ticket.seq = serve_ticket.ticket.seq + 1'b1;
-    incoming_due = (i_dec_nxt.ticket.seq == decide_done) ||
-        (due_valid[1] && (due_ticket[1] == {i_dec_nxt.req.is_write, i_dec_nxt.ticket}));
+    incoming_due = (decision.ticket.seq == decide_done) ||
+        (due_valid[1] && (due_ticket[1] == {decision.req.is_write, decision.ticket}));
     load_due = (load_ticket.ticket.seq == load_done) ||
         (due_valid[0] && (due_ticket[0] == load_ticket)) ||
         (due_valid[1] && (due_ticket[1] == load_ticket));
@@ -386,7 +416,7 @@ module cht_mshr
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
       wait_match[e] = wait_hit[e] &&
-          !((i_compare_op.op == OP_REPLAY) && (i_compare_op.entry == mshr_idx_t'(e)));
+          !((compare_op.op == OP_REPLAY) && (compare_op.entry == mshr_idx_t'(e)));
     end
   end
 
@@ -415,7 +445,7 @@ module cht_mshr
     end
   end
 
-  assign same_line = i_decide_valid && (i_compare_op.req.line == i_decide_op.req.line);
+  assign same_line = i_decide_valid && (compare_op.req.line == decide_op.req.line);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -438,10 +468,10 @@ module cht_mshr
       cam_free_first_r  <= free_first;
       cam_free_second_r <= free_second;
       same_line_r       <= same_line;
-      ahead_valid_r     <= i_dec_nxt.valid;
-      ahead_op_r        <= i_dec_nxt.op;
-      ahead_kind_r      <= i_dec_nxt.kind;
-      ahead_entry_r     <= i_dec_nxt.entry;
+      ahead_valid_r     <= decision.valid;
+      ahead_op_r        <= decision.op;
+      ahead_kind_r      <= decision.kind;
+      ahead_entry_r     <= decision.entry;
     end
   end
 
@@ -455,10 +485,10 @@ module cht_mshr
       ((ahead_kind_r == DEC_MISS_ALLOC) || (ahead_kind_r == DEC_WAIT) ||
        (ahead_kind_r == DEC_HIT_HOLD) || (ahead_kind_r == DEC_ERR_HOLD));
 
-  assign decide_write = i_decide_op.req.is_write;
-  assign decide_slot = (i_decide_op.op == OP_REPLAY) ? i_decide_op.ticket.slot :
-      i_decide_op.req.order_slot;
-  assign decide_seq = (i_decide_op.op == OP_REPLAY) ? i_decide_op.ticket.seq :
+  assign decide_write = decide_op.req.is_write;
+  assign decide_slot = (decide_op.op == OP_REPLAY) ? decide_op.ticket.slot :
+      decide_op.req.order_slot;
+  assign decide_seq = (decide_op.op == OP_REPLAY) ? decide_op.ticket.seq :
       issue_count[decide_write][decide_slot];
   assign decide_done = done_count[decide_write][decide_slot];
 
@@ -478,23 +508,23 @@ module cht_mshr
   end
 
   // an entry the decide stage may merge into neither fills nor closes this cycle
-  assign claim = cam_line_hit_r & {MSHRS{i_decide_valid && ((i_decide_op.op == OP_NEW) ||
-                                                         (i_decide_op.op == OP_REPLAY))}};
+  assign claim = cam_line_hit_r & {MSHRS{i_decide_valid && ((decide_op.op == OP_NEW) ||
+                                                         (decide_op.op == OP_REPLAY))}};
 
   // hazards of an entry allocated at this edge
   always_comb begin
     for (int k = 0; k < WB_ENTRIES; k++) begin
-      alloc_hazard[k] = (i_wb_line_valid[k] && (i_wb_line[k] == i_decide_op.req.line)) ||
-          (i_wb_set_valid && (i_wb_set_idx == wb_idx_t'(k)) &&
-           (i_wb_set_line == i_decide_op.req.line));
+      alloc_hazard[k] = (i_wb_line_valid[k] && (wb_line[k] == decide_op.req.line)) ||
+          (i_wb_set_valid && (wb_set_idx == wb_idx_t'(k)) &&
+           (wb_set_line == decide_op.req.line));
     end
   end
 
   // wake events
-  assign dec_line_end = i_dec_nxt.valid &&
-      ((i_dec_nxt.kind == DEC_FILL) || (i_dec_nxt.kind == DEC_FILL_BYPASS));
-  assign dec_wait_end = i_dec_nxt.valid && (i_dec_nxt.op == OP_REPLAY) &&
-      (i_dec_nxt.kind != DEC_WAIT) && (i_dec_nxt.kind != DEC_NONE);
+  assign dec_line_end = decision.valid &&
+      ((decision.kind == DEC_FILL) || (decision.kind == DEC_FILL_BYPASS));
+  assign dec_wait_end = decision.valid && (decision.op == OP_REPLAY) &&
+      (decision.kind != DEC_WAIT) && (decision.kind != DEC_NONE);
   assign serve_end_valid = serve_pick_valid && !held[serve_pick] && fill_error[serve_pick] &&
       last[serve_pick];
 
@@ -540,8 +570,8 @@ module cht_mshr
       .i_raddr(ar_pick),
       .o_rdata(ar_line),
       .i_we   (head_write),
-      .i_waddr(i_dec_nxt.entry),
-      .i_wdata(i_dec_nxt.req.line)
+      .i_waddr(decision.entry),
+      .i_wdata(decision.req.line)
   );
 
   assign o_m_arvalid = ar_valid_r;
@@ -595,8 +625,8 @@ module cht_mshr
       .i_raddr(fill_read),
       .o_rdata(fill_line),
       .i_we   (head_write),
-      .i_waddr(i_dec_nxt.entry),
-      .i_wdata(i_dec_nxt.req.line)
+      .i_waddr(decision.entry),
+      .i_wdata(decision.req.line)
   );
 
   always_comb begin
@@ -779,9 +809,9 @@ module cht_mshr
   // the forwarded view against a CAM of the live entries
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      line_owner[e] = live[e] && (line[e] == i_decide_op.req.line);
-      wait_owner[e] = waiting[e] && (line[e] == i_decide_op.req.line) &&
-          !((i_decide_op.op == OP_REPLAY) && (i_decide_op.entry == mshr_idx_t'(e)));
+      line_owner[e] = live[e] && (line[e] == decide_op.req.line);
+      wait_owner[e] = waiting[e] && (line[e] == decide_op.req.line) &&
+          !((decide_op.op == OP_REPLAY) && (decide_op.entry == mshr_idx_t'(e)));
     end
   end
 
@@ -802,7 +832,7 @@ module cht_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_hit));
   a_wait_tail_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_compare_valid && (i_compare_op.op == OP_NEW) && (wait_match != '0) |-> $onehot(
+    i_compare_valid && (compare_op.op == OP_NEW) && (wait_match != '0) |-> $onehot(
       wait_match & tail
   ));
   a_view_line :
@@ -811,12 +841,12 @@ module cht_mshr
       (!o_view.line_hit || line_owner[o_view.line_entry]));
   a_view_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_decide_valid && (i_decide_op.op == OP_NEW) |->
+    i_decide_valid && (decide_op.op == OP_NEW) |->
       (o_view.wait_hit == (wait_owner != '0)) &&
       (!o_view.wait_hit || (wait_owner[o_view.wait_tail] && tail[o_view.wait_tail])));
   a_view_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_decide_valid && (i_decide_op.op == OP_NEW) |-> free[o_view.free_entry]);
+    i_decide_valid && (decide_op.op == OP_NEW) |-> free[o_view.free_entry]);
   a_serve_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     serve_pick_valid |-> serve_ticket.ticket.seq ==
@@ -826,12 +856,12 @@ module cht_mshr
     serve_pick_valid |-> dq_space && (serve_ticket.is_write ? b_space : r_space));
   a_decide_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    target_write |-> i_decide_valid && (i_dec_nxt.ticket.slot == decide_slot) &&
-      (i_dec_nxt.req.is_write == decide_write));
+    target_write |-> i_decide_valid && (decision.ticket.slot == decide_slot) &&
+      (decision.req.is_write == decide_write));
   a_pipe_commit_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pipe_commit |-> i_dec_nxt.ticket.seq ==
-      done_count[i_dec_nxt.req.is_write][i_dec_nxt.ticket.slot]);
+    pipe_commit |-> decision.ticket.seq ==
+      done_count[decision.req.is_write][decision.ticket.slot]);
   a_release_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(release_grant));
   a_ar_no_hazard :
@@ -851,24 +881,24 @@ module cht_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_issue |-> !hazard[fill_offer_r]);
   a_take_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_ticket |-> i_dec_nxt.ticket.seq ==
-      issue_count[i_dec_nxt.req.is_write][i_dec_nxt.ticket.slot]);
+    take_ticket |-> decision.ticket.seq ==
+      issue_count[decision.req.is_write][decision.ticket.slot]);
   a_alloc_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_nxt.valid && (i_dec_nxt.kind == DEC_MISS_ALLOC) |->
-      i_decide_valid && (i_dec_nxt.req.line == i_decide_op.req.line) && !o_view.line_hit);
+    decision.valid && (decision.kind == DEC_MISS_ALLOC) |->
+      i_decide_valid && (decision.req.line == decide_op.req.line) && !o_view.line_hit);
   a_convert_in_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_nxt.valid && (i_dec_nxt.op == OP_REPLAY) &&
-    ((i_dec_nxt.kind == DEC_MISS_ALLOC) || (i_dec_nxt.kind == DEC_WAIT) ||
-     (i_dec_nxt.kind == DEC_HIT_HOLD) || (i_dec_nxt.kind == DEC_ERR_HOLD)) |->
-      i_dec_nxt.entry == i_dec_nxt.src_entry);
+    decision.valid && (decision.op == OP_REPLAY) &&
+    ((decision.kind == DEC_MISS_ALLOC) || (decision.kind == DEC_WAIT) ||
+     (decision.kind == DEC_HIT_HOLD) || (decision.kind == DEC_ERR_HOLD)) |->
+      decision.entry == decision.src_entry);
   a_new_entry_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_nxt.valid && (i_dec_nxt.op == OP_NEW) &&
-    ((i_dec_nxt.kind == DEC_MISS_ALLOC) || (i_dec_nxt.kind == DEC_WAIT) ||
-     (i_dec_nxt.kind == DEC_HIT_HOLD) || (i_dec_nxt.kind == DEC_ERR_HOLD)) |->
-      free[i_dec_nxt.entry]);
+    decision.valid && (decision.op == OP_NEW) &&
+    ((decision.kind == DEC_MISS_ALLOC) || (decision.kind == DEC_WAIT) ||
+     (decision.kind == DEC_HIT_HOLD) || (decision.kind == DEC_ERR_HOLD)) |->
+      free[decision.entry]);
 
   // the due flags against a lookup of every entry's slot
   for (genvar e = 0; e < MSHRS; e++) begin : g_due_check
@@ -886,7 +916,7 @@ module cht_mshr
 
   always_ff @(posedge i_clk) begin
     if (target_write) begin
-      shadow_r[i_dec_nxt.entry][write_index] <= incoming;
+      shadow_r[decision.entry][write_index] <= incoming;
     end
     if (serve_pick_valid) begin
       serve_expect_r <= shadow_r[serve_pick][next_index[serve_pick]];
@@ -902,7 +932,7 @@ module cht_mshr
     end else begin
       head_written_r <= '0;
       if (target_write && (write_index == '0)) begin
-        head_written_r[i_dec_nxt.entry] <= 1'b1;
+        head_written_r[decision.entry] <= 1'b1;
       end
     end
   end

@@ -396,22 +396,41 @@ module cht_mshr_entry
     end
   end
 
+  // The line is reset although it is written before use, because the CAMs and the writeback
+  // compare read it in every cycle and the request logic must leave reset known.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_r <= '0;
+    end else begin
+      line_r <= line_nxt;
+    end
+  end
+
   // request fields, written before use
   always_ff @(posedge i_clk) begin
-    line_r  <= line_nxt;
     owner_r <= owner_nxt;
   end
 
   // next ticket, and the head fields that a release and a held push read
   always_ff @(posedge i_clk) begin
-    if (fresh) begin
-      next_ticket_r.is_write <= i_incoming.is_write;
-      next_ticket_r.ticket   <= i_incoming.ticket;
-    end else if (loading_r) begin
-      next_ticket_r <= i_load_ticket;
+    if (!i_rst_n) begin
+      next_ticket_r <= '0;
+      head_error_r  <= 1'b0;
+    end else begin
+      if (fresh) begin
+        next_ticket_r.is_write <= i_incoming.is_write;
+        next_ticket_r.ticket   <= i_incoming.ticket;
+      end else if (loading_r) begin
+        next_ticket_r <= i_load_ticket;
+      end
+      if (i_write && (i_write_index == '0)) begin
+        head_error_r <= i_incoming.is_error;
+      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (i_write && (i_write_index == '0)) begin
-      head_error_r  <= i_incoming.is_error;
       head_domain_r <= i_incoming.domain;
     end
   end
