@@ -103,6 +103,9 @@ module cht_mshr_entry
     ST_RELEASE
   } state_e;
 
+  // Kept in its binary encoding: a recoded state register let the unreachable codes of an unknown
+  // power-up value survive reset in gate-level simulation.
+  (* fsm_encoding = "none" *)
   state_e                          state_r;
   state_e                          state_nxt;
   line_addr_t                      line_r;
