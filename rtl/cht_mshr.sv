@@ -6,13 +6,10 @@ module cht_mshr
     input logic i_walking,
 
     // compare and decide stages
-    /* verilator lint_off UNUSEDSIGNAL */
-    // only the line, order slot, ticket and entry of the ops are looked up
     input  logic       i_compare_valid,
     input  op_t        i_compare_op,
     input  logic       i_decide_valid,
     input  op_t        i_decide_op,
-    /* verilator lint_on UNUSEDSIGNAL */
     output mshr_view_t o_view,
     input  dec_t       i_dec_nxt,
 
@@ -70,101 +67,172 @@ module cht_mshr
   // Two slots cover a reservation of the tag arbiter in the same cycle, and the third one it
   // made a cycle earlier, which the counts show only a cycle late.
   localparam int unsigned SERVE_ROOM = 3;
+  // The command enters the queue a cycle after the pick, behind an arbiter issue that the count
+  // may not show yet, so the queue needs one slot more, and one for a command still on its way.
+  localparam int unsigned QUEUE_ROOM = SERVE_ROOM + 1;
+
+  // payloads are qualified by their valid bits, because the registers behind them are not reset
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the line, order slot, ticket and entry of the ops are looked up
+  op_t                                              compare_op;
+  op_t                                              decide_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dec_t                                             decision;
+  mshr_idx_t                                        fill_done_entry;
+  logic                                             fill_done_err;
+  mshr_idx_t                                        fb_release_entry;
+  wb_idx_t                                          wb_set_idx;
+  line_addr_t                                       wb_set_line;
+  wb_idx_t                                          wb_clr_idx;
+  line_addr_t     [WB_ENTRIES-1:0]                  wb_line;
 
   // entry status
-  logic        [     MSHRS-1:0]                  free;
-  logic        [     MSHRS-1:0]                  live;
-  logic        [     MSHRS-1:0]                  line_hit;
-  logic        [     MSHRS-1:0]                  accepts;
-  target_idx_t [     MSHRS-1:0]                  next_target;
-  logic        [     MSHRS-1:0]                  wait_hit;
-  logic        [     MSHRS-1:0]                  waiting;
-  logic        [     MSHRS-1:0]                  tail;
-  logic        [     MSHRS-1:0]                  hazard;
-  line_addr_t  [     MSHRS-1:0]                  line;
-  owner_t      [     MSHRS-1:0]                  owner;
-  logic        [     MSHRS-1:0]                  dirty;
-  owner_t      [     MSHRS-1:0]                  token_domain;
-  logic        [     MSHRS-1:0]                  ar_request;
-  logic        [     MSHRS-1:0]                  fill_request;
-  logic        [     MSHRS-1:0]                  replay_request;
-  logic        [     MSHRS-1:0]                  is_probe;
-  req_t        [     MSHRS-1:0]                  head_req;
-  ticket_t     [     MSHRS-1:0]                  head_ticket;
-  logic        [     MSHRS-1:0]                  serve_request;
-  logic        [     MSHRS-1:0]                  held;
-  logic        [     MSHRS-1:0]                  fill_error;
-  logic        [     MSHRS-1:0]                  last;
-  req_t        [     MSHRS-1:0]                  next_req;
-  ticket_t     [     MSHRS-1:0]                  next_ticket;
-  logic        [     MSHRS-1:0]                  release_request;
+  logic           [     MSHRS-1:0]                  free;
+  logic           [     MSHRS-1:0]                  live;
+  logic           [     MSHRS-1:0]                  line_hit;
+  logic           [     MSHRS-1:0]                  accepts;
+  target_idx_t    [     MSHRS-1:0]                  next_target;
+  logic           [     MSHRS-1:0]                  wait_hit;
+  logic           [     MSHRS-1:0]                  waiting;
+  logic           [     MSHRS-1:0]                  tail;
+  logic           [     MSHRS-1:0]                  hazard;
+  line_addr_t     [     MSHRS-1:0]                  line;
+  owner_t         [     MSHRS-1:0]                  owner;
+  logic           [     MSHRS-1:0]                  dirty;
+  owner_t         [     MSHRS-1:0]                  token_domain;
+  logic           [     MSHRS-1:0]                  ar_request;
+  logic           [     MSHRS-1:0]                  fill_request;
+  logic           [     MSHRS-1:0]                  replay_request;
+  logic           [     MSHRS-1:0]                  is_probe;
+  logic           [     MSHRS-1:0]                  head_error;
+  logic           [     MSHRS-1:0]                  serve_request;
+  logic           [     MSHRS-1:0]                  due;
+  logic           [     MSHRS-1:0]                  held;
+  logic           [     MSHRS-1:0]                  fill_error;
+  logic           [     MSHRS-1:0]                  last;
+  target_idx_t    [     MSHRS-1:0]                  next_index;
+  target_ticket_t [     MSHRS-1:0]                  next_ticket;
+  logic           [     MSHRS-1:0]                  loading;
+  logic           [     MSHRS-1:0]                  release_request;
 
   // grants and events
-  logic        [     MSHRS-1:0]                  ar_grant;
-  logic        [     MSHRS-1:0]                  fill_grant;
-  logic        [     MSHRS-1:0]                  replay_grant;
-  logic        [     MSHRS-1:0]                  serve_grant;
-  logic        [     MSHRS-1:0]                  release_grant;
-  logic        [     MSHRS-1:0]                  line_end;
-  logic        [     MSHRS-1:0]                  wait_end;
-  logic        [     MSHRS-1:0]                  claim;
-  logic        [     MSHRS-1:0]                  wait_match;
-  logic        [     MSHRS-1:0]                  fill_candidate;
-  logic        [     MSHRS-1:0]                  serve_candidate;
-  logic        [     MSHRS-1:0]                  due;
+  logic           [     MSHRS-1:0]                  ar_grant;
+  logic           [     MSHRS-1:0]                  fill_grant;
+  logic           [     MSHRS-1:0]                  replay_grant;
+  logic           [     MSHRS-1:0]                  serve_grant;
+  logic           [     MSHRS-1:0]                  release_grant;
+  logic                                             dec_line_end;
+  logic                                             dec_wait_end;
+  logic                                             serve_end_valid;
+  logic           [     MSHRS-1:0]                  claim;
+  logic           [     MSHRS-1:0]                  wait_match;
+  logic           [     MSHRS-1:0]                  fill_candidate;
+  logic           [     MSHRS-1:0]                  replay_candidate;
+  logic           [     MSHRS-1:0]                  serve_candidate;
 
-  logic        [WB_ENTRIES-1:0]                  alloc_hazard;
+  logic           [WB_ENTRIES-1:0]                  alloc_hazard;
 
-  seq_t        [           1:0][ORDER_SLOTS-1:0] issue_count;
-  seq_t        [           1:0][ORDER_SLOTS-1:0] done_count;
-  logic                                          decide_write;
-  order_slot_t                                   decide_slot;
-  seq_t                                          decide_seq;
+  seq_t           [           1:0][ORDER_SLOTS-1:0] issue_count;
+  seq_t           [           1:0][ORDER_SLOTS-1:0] done_count;
+  logic                                             decide_write;
+  order_slot_t                                      decide_slot;
+  seq_t                                             decide_seq;
+  seq_t                                             decide_done;
 
   // line CAM of the compare stage, registered for the decide stage
-  mshr_idx_t                                     free_first;
-  mshr_idx_t                                     free_second;
-  mshr_idx_t                                     cam_line_entry;
-  mshr_idx_t                                     cam_wait_tail;
-  logic                                          same_line;
-  logic        [     MSHRS-1:0]                  cam_line_hit_r;
-  mshr_idx_t                                     cam_line_entry_r;
-  logic                                          cam_wait_hit_r;
-  mshr_idx_t                                     cam_wait_tail_r;
-  mshr_idx_t                                     cam_free_first_r;
-  mshr_idx_t                                     cam_free_second_r;
-  logic                                          same_line_r;
+  mshr_idx_t                                        free_first;
+  mshr_idx_t                                        free_second;
+  mshr_idx_t                                        cam_line_entry;
+  mshr_idx_t                                        cam_wait_tail;
+  logic                                             same_line;
+  logic           [     MSHRS-1:0]                  cam_line_hit_r;
+  mshr_idx_t                                        cam_line_entry_r;
+  logic                                             cam_wait_hit_r;
+  mshr_idx_t                                        cam_wait_tail_r;
+  mshr_idx_t                                        cam_free_first_r;
+  mshr_idx_t                                        cam_free_second_r;
+  logic                                             same_line_r;
 
   // decision of the op one ahead
-  logic                                          ahead_valid_r;
-  op_e                                           ahead_op_r;
-  dec_e                                          ahead_kind_r;
-  mshr_idx_t                                     ahead_entry_r;
-  logic                                          ahead_alloc;
-  logic                                          ahead_wait;
-  logic                                          ahead_taken;
+  logic                                             ahead_valid_r;
+  op_e                                              ahead_op_r;
+  dec_e                                             ahead_kind_r;
+  mshr_idx_t                                        ahead_entry_r;
+  logic                                             ahead_alloc;
+  logic                                             ahead_wait;
+  logic                                             ahead_taken;
 
-  logic                                          ar_pick_valid;
-  mshr_idx_t                                     ar_pick;
-  logic                                          ar_load;
-  logic                                          ar_valid_r;
-  mshr_idx_t                                     ar_entry_r;
-  line_addr_t                                    ar_line_r;
-  logic                                          fill_pick_valid;
-  mshr_idx_t                                     fill_pick;
-  logic                                          replay_pick_valid;
-  mshr_idx_t                                     replay_pick;
-  logic                                          serve_pick_valid;
-  mshr_idx_t                                     serve_pick;
-  logic                                          release_pick_valid;
-  mshr_idx_t                                     release_pick;
+  logic                                             ar_pick_valid;
+  mshr_idx_t                                        ar_pick;
+  logic                                             ar_load;
+  logic                                             ar_valid_r;
+  mshr_idx_t                                        ar_entry_r;
+  line_addr_t                                       ar_line;
+  logic                                             fill_pick_valid;
+  mshr_idx_t                                        fill_pick;
+  logic                                             fill_load;
+  logic                                             fill_offer_valid_r;
+  mshr_idx_t                                        fill_offer_r;
+  mshr_idx_t                                        fill_read;
+  line_addr_t                                       fill_line;
+  logic                                             replay_pick_valid;
+  mshr_idx_t                                        replay_pick;
+  logic                                             replay_load;
+  logic                                             offer_valid_r;
+  mshr_idx_t                                        offer_entry_r;
+  mshr_idx_t                                        offer_read;
+  mshr_head_t                                       head_row;
+  logic                                             serve_pick_valid;
+  mshr_idx_t                                        serve_pick;
+  logic                                             release_pick_valid;
+  mshr_idx_t                                        release_pick;
 
-  logic                                          r_space;
-  logic                                          b_space;
-  logic                                          dq_space;
-  req_t                                          serve_req;
-  logic                                          pipe_commit;
-  logic                                          take_ticket;
+  // target rows
+  logic                                             target_write;
+  logic                                             head_write;
+  target_idx_t                                      write_index;
+  mshr_target_t                                     incoming;
+  logic           [     MSHRS-1:0]                  entry_write;
+
+  // due tracking
+  logic                                             incoming_due;
+  logic                                             load_due;
+  logic           [           1:0]                  due_valid;
+  target_ticket_t [           1:0]                  due_ticket;
+  target_ticket_t                                   serve_ticket;
+  target_ticket_t                                   load_row;
+  target_ticket_t                                   load_ticket;
+  seq_t                                             load_done;
+
+  // service, picked in one cycle and issued in the next
+  logic                                             r_space;
+  logic                                             b_space;
+  logic                                             dq_space;
+  logic                                             pipe_commit;
+  logic                                             take_ticket;
+  mcmd_e                                            serve_kind;
+  logic                                             mcmd_valid_r;
+  mshr_idx_t                                        mcmd_entry_r;
+  mcmd_e                                            mcmd_kind_r;
+  logic                                             mcmd_error_r;
+  logic                                             mcmd_last_r;
+  mshr_target_t                                     served_row;
+
+  // qualified payloads
+  always_comb begin
+    compare_op       = i_compare_valid ? i_compare_op : '0;
+    decide_op        = i_decide_valid ? i_decide_op : '0;
+    decision         = i_dec_nxt.valid ? i_dec_nxt : '0;
+    fill_done_entry  = i_fill_done_valid ? i_fill_done_entry : '0;
+    fill_done_err    = i_fill_done_valid && i_fill_done_err;
+    fb_release_entry = i_fb_release_valid ? i_fb_release_entry : '0;
+    wb_set_idx       = i_wb_set_valid ? i_wb_set_idx : '0;
+    wb_set_line      = i_wb_set_valid ? i_wb_set_line : '0;
+    wb_clr_idx       = i_wb_clr_valid ? i_wb_clr_idx : '0;
+    for (int k = 0; k < WB_ENTRIES; k++) begin
+      wb_line[k] = i_wb_line_valid[k] ? i_wb_line[k] : '0;
+    end
+  end
 
   // entries
   for (genvar e = 0; e < MSHRS; e++) begin : g_entry
@@ -174,26 +242,36 @@ module cht_mshr
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_walking         (i_walking),
-        .i_compare_line    (i_compare_op.req.line),
-        .i_dec_nxt         (i_dec_nxt),
+        .i_compare_line    (compare_op.req.line),
+        .i_dec_nxt         (decision),
         .i_alloc_hazard    (alloc_hazard),
         .i_wb_set_valid    (i_wb_set_valid),
-        .i_wb_set_idx      (i_wb_set_idx),
-        .i_wb_set_line     (i_wb_set_line),
+        .i_wb_set_idx      (wb_set_idx),
+        .i_wb_set_line     (wb_set_line),
         .i_wb_clr_valid    (i_wb_clr_valid),
-        .i_wb_clr_idx      (i_wb_clr_idx),
+        .i_wb_clr_idx      (wb_clr_idx),
         .i_fill_done_valid (i_fill_done_valid),
-        .i_fill_done_entry (i_fill_done_entry),
-        .i_fill_done_err   (i_fill_done_err),
+        .i_fill_done_entry (fill_done_entry),
+        .i_fill_done_err   (fill_done_err),
         .i_fb_release_valid(i_fb_release_valid),
-        .i_fb_release_entry(i_fb_release_entry),
+        .i_fb_release_entry(fb_release_entry),
         .i_ar_grant        (ar_grant[e]),
         .i_fill_grant      (fill_grant[e]),
         .i_replay_grant    (replay_grant[e]),
         .i_serve           (serve_grant[e]),
         .i_release_grant   (release_grant[e]),
-        .i_line_end        (line_end),
-        .i_wait_end        (wait_end),
+        .i_dec_line_end    (dec_line_end),
+        .i_dec_wait_end    (dec_wait_end),
+        .i_serve_end_valid (serve_end_valid),
+        .i_serve_end_entry (serve_pick),
+        .i_write           (entry_write[e]),
+        .i_write_index     (write_index),
+        .i_incoming        (incoming),
+        .i_incoming_due    (incoming_due),
+        .i_load_ticket     (load_ticket),
+        .i_load_due        (load_due),
+        .i_due_valid       (due_valid),
+        .i_due_ticket      (due_ticket),
         .o_free            (free[e]),
         .o_live            (live[e]),
         .o_line_hit        (line_hit[e]),
@@ -211,44 +289,134 @@ module cht_mshr
         .o_fill_request    (fill_request[e]),
         .o_replay_request  (replay_request[e]),
         .o_is_probe        (is_probe[e]),
-        .o_head_req        (head_req[e]),
-        .o_head_ticket     (head_ticket[e]),
+        .o_head_error      (head_error[e]),
         .o_serve_request   (serve_request[e]),
+        .o_due             (due[e]),
         .o_held            (held[e]),
         .o_fill_error      (fill_error[e]),
         .o_last            (last[e]),
-        .o_next_req        (next_req[e]),
+        .o_next_index      (next_index[e]),
         .o_next_ticket     (next_ticket[e]),
+        .o_loading         (loading[e]),
         .o_release_request (release_request[e])
     );
   end
 
   // order tickets
-  assign take_ticket = i_dec_nxt.valid && (i_dec_nxt.op == OP_NEW) && i_dec_nxt.first;
-  assign pipe_commit = i_dec_nxt.valid &&
-      ((i_dec_nxt.kind == DEC_HIT) || (i_dec_nxt.kind == DEC_ERR));
+  assign take_ticket = decision.valid && (decision.op == OP_NEW) && decision.first;
+  assign pipe_commit = decision.valid && ((decision.kind == DEC_HIT) || (decision.kind == DEC_ERR));
 
   cht_order_tickets u_order (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_take_valid       (take_ticket),
-      .i_take_write       (i_dec_nxt.req.is_write),
-      .i_take_slot        (i_dec_nxt.ticket.slot),
+      .i_take_write       (decision.req.is_write),
+      .i_take_slot        (decision.ticket.slot),
       .i_pipe_commit_valid(pipe_commit),
-      .i_pipe_commit_write(i_dec_nxt.req.is_write),
-      .i_pipe_commit_slot (i_dec_nxt.ticket.slot),
-      .i_mshr_commit_valid(o_mcmd_valid),
-      .i_mshr_commit_write(serve_req.is_write),
-      .i_mshr_commit_slot (next_ticket[serve_pick].slot),
+      .i_pipe_commit_write(decision.req.is_write),
+      .i_pipe_commit_slot (decision.ticket.slot),
+      .i_mshr_commit_valid(serve_pick_valid),
+      .i_mshr_commit_write(serve_ticket.is_write),
+      .i_mshr_commit_slot (serve_ticket.ticket.slot),
       .o_issue            (issue_count),
       .o_done             (done_count)
   );
+
+  // target rows, one write a decision
+  assign target_write = decision.valid &&
+      ((decision.kind == DEC_HIT_HOLD) || (decision.kind == DEC_ERR_HOLD) ||
+       (decision.kind == DEC_MISS_ALLOC) || (decision.kind == DEC_MISS_MERGE) ||
+       ((decision.kind == DEC_WAIT) && (decision.op != OP_REPLAY)));
+  assign write_index = (decision.kind == DEC_MISS_MERGE) ? decision.target : '0;
+  assign head_write = target_write && (write_index == '0);
+
+  always_comb begin
+    incoming.is_write   = decision.req.is_write;
+    incoming.is_error   = decision.req.is_error || (decision.kind == DEC_ERR_HOLD);
+    incoming.first_half = decision.req.first_half;
+    incoming.len        = decision.req.len;
+    incoming.full_line  = decision.req.full_line;
+    incoming.id         = decision.req.id;
+    incoming.domain     = decision.req.domain;
+    incoming.wdb_slot   = decision.req.wdb_slot;
+    incoming.ticket     = decision.ticket;
+    for (int e = 0; e < MSHRS; e++) begin
+      entry_write[e] = target_write && (decision.entry == mshr_idx_t'(e));
+    end
+  end
+
+  // every target for the service reader, the heads with their lines again for the replay reader,
+  // and the lines once more for the AR and FILL readers
+  cht_ram_1r1w #(
+      .DEPTH(MSHRS * TARGETS),
+      .WIDTH($bits(mshr_target_t))
+  ) u_target_ram (
+      .i_clk  (i_clk),
+      .i_re   (serve_pick_valid),
+      .i_raddr({serve_pick, next_index[serve_pick]}),
+      .o_rdata(served_row),
+      .i_we   (target_write),
+      .i_waddr({decision.entry, write_index}),
+      .i_wdata(incoming)
+  );
+
+  cht_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH($bits(mshr_head_t))
+  ) u_head_ram (
+      .i_clk  (i_clk),
+      .i_re   (1'b1),
+      .i_raddr(offer_read),
+      .o_rdata(head_row),
+      .i_we   (head_write),
+      .i_waddr(decision.entry),
+      .i_wdata({decision.req.line, incoming})
+  );
+
+  // the ticket behind the served target, for the entry to load a cycle later
+  cht_ram_1r1w #(
+      .DEPTH(MSHRS * TARGETS),
+      .WIDTH($bits(target_ticket_t))
+  ) u_ticket_ram (
+      .i_clk  (i_clk),
+      .i_re   (serve_pick_valid),
+      .i_raddr({serve_pick, next_index[serve_pick] + 1'b1}),
+      .o_rdata(load_row),
+      .i_we   (target_write),
+      .i_waddr({decision.entry, write_index}),
+      .i_wdata({incoming.is_write, incoming.ticket})
+  );
+
+  // due tracking
+  // A commit makes the ticket one above it due. A target that becomes the next one of its entry
+  // looks up its slot once: the decision's target through the decide stage's lookup, the target
+  // behind a served one when its ticket arrives from the rows.
+  assign serve_ticket = next_ticket[serve_pick];
+  // a row that no entry loads may never have been written
+  assign load_ticket = (mcmd_valid_r && loading[mcmd_entry_r]) ? load_row : '0;
+  assign load_done = done_count[load_ticket.is_write][load_ticket.ticket.slot];
+
+  always_comb begin
+    due_valid[0] = pipe_commit;
+    due_ticket[0].is_write = decision.req.is_write;
+    due_ticket[0].ticket.slot = decision.ticket.slot;
+    due_ticket[0].ticket.seq = decision.ticket.seq + 1'b1;
+    due_valid[1] = serve_pick_valid;
+    due_ticket[1].is_write = serve_ticket.is_write;
+    due_ticket[1].ticket.slot = serve_ticket.ticket.slot;
+    due_ticket[1].ticket.seq = serve_ticket.ticket.seq + 1'b1;
+    incoming_due = (decision.ticket.seq == decide_done) ||
+        (due_valid[1] && (due_ticket[1] == {decision.req.is_write, decision.ticket}));
+    load_due = (load_ticket.ticket.seq == load_done) ||
+        (due_valid[0] && (due_ticket[0] == load_ticket)) ||
+        (due_valid[1] && (due_ticket[1] == load_ticket));
+  end
 
   // line CAM at the compare stage
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
       wait_match[e] = wait_hit[e] &&
-          !((i_compare_op.op == OP_REPLAY) && (i_compare_op.entry == mshr_idx_t'(e)));
+          !((compare_op.op == OP_REPLAY) && (compare_op.entry == mshr_idx_t'(e)));
     end
   end
 
@@ -277,32 +445,34 @@ module cht_mshr
     end
   end
 
-  assign same_line = i_decide_valid && (i_compare_op.req.line == i_decide_op.req.line);
-
-  always_ff @(posedge i_clk) begin
-    cam_line_entry_r  <= cam_line_entry;
-    cam_wait_tail_r   <= cam_wait_tail;
-    cam_wait_hit_r    <= |wait_match;
-    cam_free_first_r  <= free_first;
-    cam_free_second_r <= free_second;
-  end
+  assign same_line = i_decide_valid && (compare_op.req.line == decide_op.req.line);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cam_line_hit_r <= '0;
-      same_line_r    <= 1'b0;
-      ahead_valid_r  <= 1'b0;
+      cam_line_hit_r    <= '0;
+      cam_line_entry_r  <= '0;
+      cam_wait_tail_r   <= '0;
+      cam_wait_hit_r    <= 1'b0;
+      cam_free_first_r  <= '0;
+      cam_free_second_r <= '0;
+      same_line_r       <= 1'b0;
+      ahead_valid_r     <= 1'b0;
+      ahead_op_r        <= OP_NONE;
+      ahead_kind_r      <= DEC_NONE;
+      ahead_entry_r     <= '0;
     end else begin
-      cam_line_hit_r <= line_hit & {MSHRS{i_compare_valid}};
-      same_line_r    <= same_line;
-      ahead_valid_r  <= i_dec_nxt.valid;
+      cam_line_hit_r    <= line_hit & {MSHRS{i_compare_valid}};
+      cam_line_entry_r  <= cam_line_entry;
+      cam_wait_tail_r   <= cam_wait_tail;
+      cam_wait_hit_r    <= |wait_match;
+      cam_free_first_r  <= free_first;
+      cam_free_second_r <= free_second;
+      same_line_r       <= same_line;
+      ahead_valid_r     <= decision.valid;
+      ahead_op_r        <= decision.op;
+      ahead_kind_r      <= decision.kind;
+      ahead_entry_r     <= decision.entry;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ahead_op_r    <= i_dec_nxt.op;
-    ahead_kind_r  <= i_dec_nxt.kind;
-    ahead_entry_r <= i_dec_nxt.entry;
   end
 
   // view at the decide stage
@@ -315,11 +485,12 @@ module cht_mshr
       ((ahead_kind_r == DEC_MISS_ALLOC) || (ahead_kind_r == DEC_WAIT) ||
        (ahead_kind_r == DEC_HIT_HOLD) || (ahead_kind_r == DEC_ERR_HOLD));
 
-  assign decide_write = i_decide_op.req.is_write;
-  assign decide_slot = (i_decide_op.op == OP_REPLAY) ? i_decide_op.ticket.slot :
-      i_decide_op.req.order_slot;
-  assign decide_seq = (i_decide_op.op == OP_REPLAY) ? i_decide_op.ticket.seq :
+  assign decide_write = decide_op.req.is_write;
+  assign decide_slot = (decide_op.op == OP_REPLAY) ? decide_op.ticket.slot :
+      decide_op.req.order_slot;
+  assign decide_seq = (decide_op.op == OP_REPLAY) ? decide_op.ticket.seq :
       issue_count[decide_write][decide_slot];
+  assign decide_done = done_count[decide_write][decide_slot];
 
   always_comb begin
     o_view = '0;
@@ -331,35 +502,31 @@ module cht_mshr
     o_view.wait_tail = ahead_wait ? ahead_entry_r : cam_wait_tail_r;
     o_view.next_ticket.slot = decide_slot;
     o_view.next_ticket.seq = issue_count[decide_write][decide_slot];
-    o_view.due = decide_seq == done_count[decide_write][decide_slot];
+    o_view.due = decide_seq == decide_done;
     o_view.free_entry  = (ahead_taken && (ahead_entry_r == cam_free_first_r)) ?
         cam_free_second_r : cam_free_first_r;
   end
 
   // an entry the decide stage may merge into neither fills nor closes this cycle
-  assign claim = cam_line_hit_r & {MSHRS{i_decide_valid && ((i_decide_op.op == OP_NEW) ||
-                                                         (i_decide_op.op == OP_REPLAY))}};
+  assign claim = cam_line_hit_r & {MSHRS{i_decide_valid && ((decide_op.op == OP_NEW) ||
+                                                         (decide_op.op == OP_REPLAY))}};
 
   // hazards of an entry allocated at this edge
   always_comb begin
     for (int k = 0; k < WB_ENTRIES; k++) begin
-      alloc_hazard[k] = (i_wb_line_valid[k] && (i_wb_line[k] == i_decide_op.req.line)) ||
-          (i_wb_set_valid && (i_wb_set_idx == wb_idx_t'(k)) &&
-           (i_wb_set_line == i_decide_op.req.line));
+      alloc_hazard[k] = (i_wb_line_valid[k] && (wb_line[k] == decide_op.req.line)) ||
+          (i_wb_set_valid && (wb_set_idx == wb_idx_t'(k)) &&
+           (wb_set_line == decide_op.req.line));
     end
   end
 
   // wake events
-  always_comb begin
-    for (int e = 0; e < MSHRS; e++) begin
-      line_end[e] = (i_dec_nxt.valid && (i_dec_nxt.src_entry == mshr_idx_t'(e)) &&
-                     ((i_dec_nxt.kind == DEC_FILL) || (i_dec_nxt.kind == DEC_FILL_BYPASS))) ||
-          (serve_grant[e] && !held[e] && fill_error[e] && last[e]);
-      wait_end[e] = i_dec_nxt.valid && (i_dec_nxt.op == OP_REPLAY) &&
-          (i_dec_nxt.src_entry == mshr_idx_t'(e)) && (i_dec_nxt.kind != DEC_WAIT) &&
-          (i_dec_nxt.kind != DEC_NONE);
-    end
-  end
+  assign dec_line_end = decision.valid &&
+      ((decision.kind == DEC_FILL) || (decision.kind == DEC_FILL_BYPASS));
+  assign dec_wait_end = decision.valid && (decision.op == OP_REPLAY) &&
+      (decision.kind != DEC_WAIT) && (decision.kind != DEC_NONE);
+  assign serve_end_valid = serve_pick_valid && !held[serve_pick] && fill_error[serve_pick] &&
+      last[serve_pick];
 
   // downstream reads
   cht_mshr_pick #(
@@ -384,29 +551,47 @@ module cht_mshr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_valid_r <= 1'b0;
+      ar_entry_r <= '0;
     end else if (ar_load) begin
       ar_valid_r <= 1'b1;
+      ar_entry_r <= ar_pick;
     end else if (i_m_arready) begin
       ar_valid_r <= 1'b0;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (ar_load) begin
-      ar_entry_r <= ar_pick;
-      ar_line_r  <= line[ar_pick];
-    end
-  end
+  // the read data holds the address while AR waits
+  cht_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(LINE_ADDR_BITS)
+  ) u_ar_line_ram (
+      .i_clk  (i_clk),
+      .i_re   (ar_load),
+      .i_raddr(ar_pick),
+      .o_rdata(ar_line),
+      .i_we   (head_write),
+      .i_waddr(decision.entry),
+      .i_wdata(decision.req.line)
+  );
 
   assign o_m_arvalid = ar_valid_r;
   assign o_m_arid    = ID_BITS'(ar_entry_r);
-  assign o_m_araddr  = {ar_line_r, {OFFSET_BITS{1'b0}}};
+  assign o_m_araddr  = {ar_line, {OFFSET_BITS{1'b0}}};
   assign o_m_arlen   = AR_LEN;
   assign o_m_arsize  = AR_SIZE;
   assign o_m_arburst = BURST_INCR;
 
   // fill requests
-  assign fill_candidate = fill_request & ~claim;
+  // The line is read in the cycle of the pick, so an entry is offered a cycle after its pick. The
+  // offer is withheld in every cycle in which the decide stage may merge into the entry.
+  assign fill_load = !o_fill_valid || i_fill_issue;
+
+  always_comb begin
+    fill_candidate = fill_request & ~claim;
+    if (fill_offer_valid_r) begin
+      fill_candidate[fill_offer_r] = 1'b0;
+    end
+  end
 
   cht_mshr_pick #(
       .COUNT(MSHRS)
@@ -414,62 +599,119 @@ module cht_mshr
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_request(fill_candidate),
-      .i_advance(i_fill_issue),
+      .i_advance(fill_load && fill_pick_valid),
       .o_valid  (fill_pick_valid),
       .o_index  (fill_pick)
   );
 
+  assign fill_read = fill_load ? fill_pick : fill_offer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_offer_valid_r <= 1'b0;
+      fill_offer_r       <= '0;
+    end else if (fill_load) begin
+      fill_offer_valid_r <= fill_pick_valid;
+      fill_offer_r       <= fill_pick;
+    end
+  end
+
+  cht_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(LINE_ADDR_BITS)
+  ) u_fill_line_ram (
+      .i_clk  (i_clk),
+      .i_re   (1'b1),
+      .i_raddr(fill_read),
+      .o_rdata(fill_line),
+      .i_we   (head_write),
+      .i_waddr(decision.entry),
+      .i_wdata(decision.req.line)
+  );
+
   always_comb begin
-    o_fill_valid         = fill_pick_valid;
+    o_fill_valid         = fill_offer_valid_r && fill_request[fill_offer_r] && !claim[fill_offer_r];
     o_fill_op            = '0;
-    o_fill_op.entry      = fill_pick;
-    o_fill_op.req.line   = line[fill_pick];
-    o_fill_op.req.domain = owner[fill_pick];
-    o_fill_op.fill_dirty = dirty[fill_pick];
+    o_fill_op.entry      = fill_offer_r;
+    o_fill_op.req.line   = fill_line;
+    o_fill_op.req.domain = owner[fill_offer_r];
+    o_fill_op.fill_dirty = dirty[fill_offer_r];
     for (int e = 0; e < MSHRS; e++) begin
-      fill_grant[e] = i_fill_issue && (fill_pick == mshr_idx_t'(e));
+      fill_grant[e] = i_fill_issue && (fill_offer_r == mshr_idx_t'(e));
     end
   end
 
   // replay and probe requests
+  // The head row is read in the cycle of the pick, so an entry is offered a cycle after its pick
+  // and stays offered while it asks.
+  assign replay_load = !o_replay_valid || i_replay_issue;
+
+  always_comb begin
+    replay_candidate = replay_request;
+    if (offer_valid_r) begin
+      replay_candidate[offer_entry_r] = 1'b0;
+    end
+  end
+
   cht_mshr_pick #(
       .COUNT(MSHRS)
   ) u_replay_pick (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_request(replay_request),
-      .i_advance(i_replay_issue),
+      .i_request(replay_candidate),
+      .i_advance(replay_load && replay_pick_valid),
       .o_valid  (replay_pick_valid),
       .o_index  (replay_pick)
   );
 
+  assign offer_read = replay_load ? replay_pick : offer_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_valid_r <= 1'b0;
+      offer_entry_r <= '0;
+    end else if (replay_load) begin
+      offer_valid_r <= replay_pick_valid;
+      offer_entry_r <= replay_pick;
+    end
+  end
+
   always_comb begin
-    o_replay_valid    = replay_pick_valid;
-    o_replay_is_probe = is_probe[replay_pick];
-    o_replay_op       = '0;
-    o_replay_op.entry = replay_pick;
-    if (is_probe[replay_pick]) begin
-      o_replay_op.req.line   = line[replay_pick];
-      o_replay_op.req.domain = owner[replay_pick];
+    o_replay_valid       = offer_valid_r && replay_request[offer_entry_r];
+    o_replay_is_probe    = is_probe[offer_entry_r];
+    o_replay_op          = '0;
+    o_replay_op.entry    = offer_entry_r;
+    o_replay_op.req.line = head_row.line;
+    if (o_replay_is_probe) begin
+      o_replay_op.req.domain = owner[offer_entry_r];
     end else begin
-      o_replay_op.req    = head_req[replay_pick];
-      o_replay_op.ticket = head_ticket[replay_pick];
+      o_replay_op.req.is_write   = head_row.target.is_write;
+      o_replay_op.req.is_error   = head_row.target.is_error;
+      o_replay_op.req.first_half = head_row.target.first_half;
+      o_replay_op.req.len        = head_row.target.len;
+      o_replay_op.req.full_line  = head_row.target.full_line;
+      o_replay_op.req.id         = head_row.target.id;
+      o_replay_op.req.domain     = head_row.target.domain;
+      o_replay_op.req.wdb_slot   = head_row.target.wdb_slot;
+      o_replay_op.req.order_slot = head_row.target.ticket.slot;
+      o_replay_op.ticket         = head_row.target.ticket;
     end
     for (int e = 0; e < MSHRS; e++) begin
-      replay_grant[e] = i_replay_issue && (replay_pick == mshr_idx_t'(e));
+      replay_grant[e] = i_replay_issue && (offer_entry_r == mshr_idx_t'(e));
     end
   end
 
   // target service, one due target a cycle
+  // The pick reserves response space, commits the ticket and updates the entry. Its command
+  // leaves a cycle later with the target's row.
   assign r_space  = i_r_free >= ($clog2(RQ_LINES + 1))'(SERVE_ROOM);
   assign b_space  = i_b_free >= ($clog2(BQ_DEPTH + 1))'(SERVE_ROOM);
-  assign dq_space = i_dq_free >= ($clog2(DQ_DEPTH + 1))'(SERVE_ROOM);
+  assign dq_space = i_dq_free >= ($clog2(DQ_DEPTH + 1))'(QUEUE_ROOM + 32'(mcmd_valid_r));
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      due[e] = next_ticket[e].seq == done_count[next_req[e].is_write][next_ticket[e].slot];
       serve_candidate[e] = serve_request[e] && due[e] && dq_space &&
-          (next_req[e].is_write ? b_space : r_space) &&
+          (next_ticket[e].is_write ? b_space : r_space) &&
           !(claim[e] && fill_error[e] && last[e]);
     end
   end
@@ -485,36 +727,57 @@ module cht_mshr
       .o_index  (serve_pick)
   );
 
-  assign serve_req = next_req[serve_pick];
-
   always_comb begin
-    o_mcmd_valid          = serve_pick_valid;
-    o_mcmd                = '0;
-    o_mcmd.entry          = serve_pick;
-    o_mcmd.req            = serve_req;
-    o_mcmd.req.order_slot = next_ticket[serve_pick].slot;
+    serve_kind = serve_ticket.is_write ? MCMD_SERVE_WRITE : MCMD_SERVE_READ;
     if (held[serve_pick]) begin
-      if (serve_req.is_error) begin
-        o_mcmd.kind  = MCMD_PUSH_ERR;
-        o_mcmd.error = 1'b1;
-      end else if (serve_req.is_write) begin
-        o_mcmd.kind = MCMD_PUSH_B;
-      end else begin
-        o_mcmd.kind = MCMD_SERVE_READ;
-        o_mcmd.last = 1'b1;
+      if (head_error[serve_pick]) begin
+        serve_kind = MCMD_PUSH_ERR;
+      end else if (serve_ticket.is_write) begin
+        serve_kind = MCMD_PUSH_B;
       end
-    end else begin
-      o_mcmd.kind  = serve_req.is_write ? MCMD_SERVE_WRITE : MCMD_SERVE_READ;
-      o_mcmd.error = fill_error[serve_pick];
-      o_mcmd.last  = fill_error[serve_pick] && last[serve_pick];
     end
     for (int e = 0; e < MSHRS; e++) begin
       serve_grant[e] = serve_pick_valid && (serve_pick == mshr_idx_t'(e));
     end
   end
 
-  assign o_rsv_r = serve_pick_valid && !serve_req.is_write;
-  assign o_rsv_b = serve_pick_valid && serve_req.is_write;
+  assign o_rsv_r = serve_pick_valid && !serve_ticket.is_write;
+  assign o_rsv_b = serve_pick_valid && serve_ticket.is_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mcmd_valid_r <= 1'b0;
+      mcmd_entry_r <= '0;
+      mcmd_kind_r  <= MCMD_SERVE_READ;
+      mcmd_error_r <= 1'b0;
+      mcmd_last_r  <= 1'b0;
+    end else begin
+      mcmd_valid_r <= serve_pick_valid;
+      mcmd_entry_r <= serve_pick;
+      mcmd_kind_r <= serve_kind;
+      mcmd_error_r <= held[serve_pick] ? head_error[serve_pick] : fill_error[serve_pick];
+      mcmd_last_r  <= held[serve_pick] ? !serve_ticket.is_write && !head_error[serve_pick] :
+          fill_error[serve_pick] && last[serve_pick];
+    end
+  end
+
+  always_comb begin
+    o_mcmd_valid          = mcmd_valid_r;
+    o_mcmd                = '0;
+    o_mcmd.kind           = mcmd_kind_r;
+    o_mcmd.entry          = mcmd_entry_r;
+    o_mcmd.error          = mcmd_error_r;
+    o_mcmd.last           = mcmd_last_r;
+    o_mcmd.req.is_write   = served_row.is_write;
+    o_mcmd.req.is_error   = served_row.is_error;
+    o_mcmd.req.first_half = served_row.first_half;
+    o_mcmd.req.len        = served_row.len;
+    o_mcmd.req.full_line  = served_row.full_line;
+    o_mcmd.req.id         = served_row.id;
+    o_mcmd.req.domain     = served_row.domain;
+    o_mcmd.req.wdb_slot   = served_row.wdb_slot;
+    o_mcmd.req.order_slot = served_row.ticket.slot;
+  end
 
   // token release, one a cycle
   cht_mshr_pick #(
@@ -530,7 +793,7 @@ module cht_mshr
 
   assign o_release_valid  = release_pick_valid;
   assign o_release_domain = token_domain[release_pick];
-  assign o_release_error  = head_req[release_pick].is_error;
+  assign o_release_error  = head_error[release_pick];
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
@@ -546,9 +809,9 @@ module cht_mshr
   // the forwarded view against a CAM of the live entries
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      line_owner[e] = live[e] && (line[e] == i_decide_op.req.line);
-      wait_owner[e] = waiting[e] && (line[e] == i_decide_op.req.line) &&
-          !((i_decide_op.op == OP_REPLAY) && (i_decide_op.entry == mshr_idx_t'(e)));
+      line_owner[e] = live[e] && (line[e] == decide_op.req.line);
+      wait_owner[e] = waiting[e] && (line[e] == decide_op.req.line) &&
+          !((decide_op.op == OP_REPLAY) && (decide_op.entry == mshr_idx_t'(e)));
     end
   end
 
@@ -569,7 +832,7 @@ module cht_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_hit));
   a_wait_tail_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_compare_valid && (i_compare_op.op == OP_NEW) && (wait_match != '0) |-> $onehot(
+    i_compare_valid && (compare_op.op == OP_NEW) && (wait_match != '0) |-> $onehot(
       wait_match & tail
   ));
   a_view_line :
@@ -578,19 +841,27 @@ module cht_mshr
       (!o_view.line_hit || line_owner[o_view.line_entry]));
   a_view_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_decide_valid && (i_decide_op.op == OP_NEW) |->
+    i_decide_valid && (decide_op.op == OP_NEW) |->
       (o_view.wait_hit == (wait_owner != '0)) &&
       (!o_view.wait_hit || (wait_owner[o_view.wait_tail] && tail[o_view.wait_tail])));
   a_view_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_decide_valid && (i_decide_op.op == OP_NEW) |-> free[o_view.free_entry]);
-  a_mcmd_due :
+    i_decide_valid && (decide_op.op == OP_NEW) |-> free[o_view.free_entry]);
+  a_serve_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mcmd_valid |-> next_ticket[serve_pick].seq ==
-      done_count[serve_req.is_write][next_ticket[serve_pick].slot]);
-  a_mcmd_space :
+    serve_pick_valid |-> serve_ticket.ticket.seq ==
+      done_count[serve_ticket.is_write][serve_ticket.ticket.slot]);
+  a_serve_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mcmd_valid |-> dq_space && (serve_req.is_write ? b_space : r_space));
+    serve_pick_valid |-> dq_space && (serve_ticket.is_write ? b_space : r_space));
+  a_decide_ticket :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    target_write |-> i_decide_valid && (decision.ticket.slot == decide_slot) &&
+      (decision.req.is_write == decide_write));
+  a_pipe_commit_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_commit |-> decision.ticket.seq ==
+      done_count[decision.req.is_write][decision.ticket.slot]);
   a_release_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(release_grant));
   a_ar_no_hazard :
@@ -607,27 +878,88 @@ module cht_mshr
   a_replay_issue_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay_issue |-> o_replay_valid);
   a_fill_no_hazard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_issue |-> !hazard[fill_pick]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_issue |-> !hazard[fill_offer_r]);
   a_take_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_ticket |-> i_dec_nxt.ticket.seq ==
-      issue_count[i_dec_nxt.req.is_write][i_dec_nxt.ticket.slot]);
+    take_ticket |-> decision.ticket.seq ==
+      issue_count[decision.req.is_write][decision.ticket.slot]);
   a_alloc_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_nxt.valid && (i_dec_nxt.kind == DEC_MISS_ALLOC) |->
-      i_decide_valid && (i_dec_nxt.req.line == i_decide_op.req.line) && !o_view.line_hit);
+    decision.valid && (decision.kind == DEC_MISS_ALLOC) |->
+      i_decide_valid && (decision.req.line == decide_op.req.line) && !o_view.line_hit);
   a_convert_in_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_nxt.valid && (i_dec_nxt.op == OP_REPLAY) &&
-    ((i_dec_nxt.kind == DEC_MISS_ALLOC) || (i_dec_nxt.kind == DEC_WAIT) ||
-     (i_dec_nxt.kind == DEC_HIT_HOLD) || (i_dec_nxt.kind == DEC_ERR_HOLD)) |->
-      i_dec_nxt.entry == i_dec_nxt.src_entry);
+    decision.valid && (decision.op == OP_REPLAY) &&
+    ((decision.kind == DEC_MISS_ALLOC) || (decision.kind == DEC_WAIT) ||
+     (decision.kind == DEC_HIT_HOLD) || (decision.kind == DEC_ERR_HOLD)) |->
+      decision.entry == decision.src_entry);
   a_new_entry_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_nxt.valid && (i_dec_nxt.op == OP_NEW) &&
-    ((i_dec_nxt.kind == DEC_MISS_ALLOC) || (i_dec_nxt.kind == DEC_WAIT) ||
-     (i_dec_nxt.kind == DEC_HIT_HOLD) || (i_dec_nxt.kind == DEC_ERR_HOLD)) |->
-      free[i_dec_nxt.entry]);
+    decision.valid && (decision.op == OP_NEW) &&
+    ((decision.kind == DEC_MISS_ALLOC) || (decision.kind == DEC_WAIT) ||
+     (decision.kind == DEC_HIT_HOLD) || (decision.kind == DEC_ERR_HOLD)) |->
+      free[decision.entry]);
+
+  // the due flags against a lookup of every entry's slot
+  for (genvar e = 0; e < MSHRS; e++) begin : g_due_check
+    a_due_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_request[e] && !loading[e] |-> due[e] == (next_ticket[e].ticket.seq ==
+        done_count[next_ticket[e].is_write][next_ticket[e].ticket.slot]));
+  end
+
+  // the read rows against a copy of the targets kept in flops
+  mshr_target_t [MSHRS-1:0][TARGETS-1:0] shadow_r;
+  mshr_target_t                          serve_expect_r;
+  line_addr_t                            ar_expect_r;
+  logic         [MSHRS-1:0]              head_written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (target_write) begin
+      shadow_r[decision.entry][write_index] <= incoming;
+    end
+    if (serve_pick_valid) begin
+      serve_expect_r <= shadow_r[serve_pick][next_index[serve_pick]];
+    end
+    if (ar_load) begin
+      ar_expect_r <= line[ar_pick];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_written_r <= '0;
+    end else begin
+      head_written_r <= '0;
+      if (target_write && (write_index == '0)) begin
+        head_written_r[decision.entry] <= 1'b1;
+      end
+    end
+  end
+
+  a_mcmd_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mcmd_valid |-> served_row == serve_expect_r);
+  a_mcmd_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    serve_pick_valid |=> o_mcmd_valid && (o_mcmd.req.order_slot == $past(
+      serve_ticket.ticket.slot
+  )) && (o_mcmd.req.is_write == $past(
+      serve_ticket.is_write
+  )));
+  a_replay_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_replay_valid && !o_replay_is_probe |->
+      (head_row.target == shadow_r[offer_entry_r][0]) && (head_row.line == line[offer_entry_r]) &&
+      !head_written_r[offer_entry_r]);
+  a_fill_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_valid |-> fill_line == line[fill_offer_r]);
+  a_ar_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_arvalid |-> ar_line == ar_expect_r);
+  a_replay_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_replay_issue |-> offer_valid_r && replay_request[offer_entry_r]);
 `endif
 
 endmodule
