@@ -6,10 +6,13 @@ config=${1:-default}
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$root/build/tb_$config
 
-make -s -f "$root/dv/tb.mk" CONFIG="$config" EXCLUDE_TESTS="${EXCLUDE_TESTS:-}" build || {
-  echo "FAIL build ($config)"
-  exit 1
-}
+# make test builds every harness first and says so with CHT_BUILT
+if [ "${CHT_BUILT:-0}" != 1 ]; then
+  make -s -f "$root/dv/tb.mk" CONFIG="$config" EXCLUDE_TESTS="${EXCLUDE_TESTS:-}" build || {
+    echo "FAIL build ($config)"
+    exit 1
+  }
+fi
 
 tests="$*"
 if [ -z "$tests" ]; then

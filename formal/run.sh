@@ -41,13 +41,19 @@ check() {
   printf '%-18s %s %4ds\n' "$name" "$result" $((SECONDS - start)) >"$out/$name.result"
 }
 
+# one proof, in its own slot of the job pool
+if [ "${1:-}" = --check ]; then
+  check "$2"
+  exit 0
+fi
+
 mkdir -p "$out"
 rm -f "$out"/*.result
 for name in $names; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
-  check "$name" &
+  "$root/dv/slot.sh" bash "$root/formal/run.sh" --check "$name" &
 done
 wait
 

@@ -55,10 +55,10 @@ if [ "${1:-}" = "--bench" ]; then
   exit $?
 fi
 
-# bench under the wall-clock limit
+# bench under the wall-clock limit, which starts once the bench has a job slot
 judge() {
   local test=$1 copy=$2 log=$3 rc
-  timeout -k 30 "$limit" nice -n 10 bash "$self" --bench "$test" "$copy" </dev/null >"$log" 2>&1
+  "$root/dv/slot.sh" timeout -k 30 "$limit" nice -n 10 bash "$self" --bench "$test" "$copy" </dev/null >"$log" 2>&1
   rc=$?
   case $rc in
     0) echo PASS ;;
