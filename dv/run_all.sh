@@ -6,7 +6,7 @@ jobs=${JOBS:-$(nproc)}
 configs="default r1 r2 r8 small"
 summary=build/test_summary.txt
 previous=build/test_times.txt
-builds=build/builds.txt
+built=build/builds.done
 mkdir -p build/logs
 
 # the harness is built with coverage so that make coverage reads these runs
@@ -25,64 +25,38 @@ if [ -z "${CHT_SLOTS:-}" ]; then
   printf "%${jobs}s" '' | tr ' ' + >&3
 fi
 
-# longest of the previous run first, so that the last ones finish together
-longest_first() {
-  awk -v times="$previous" '
-    BEGIN { while ((getline line < times) > 0) { split(line, f, " "); seconds[f[1]] = f[2] } }
-    { print (($1 in seconds) ? seconds[$1] : 100000) "\t" $0 }' |
-    sort -t$'\t' -k1,1nr | cut -f2-
-}
-
-tests_of() {
-  local config=$1 t
-  for t in $(dv/test_list.sh "$config"); do
-    mkdir -p "$coverage/$config/$t"
-    echo "$config:$t env CHT_BUILT=1 CHT_COVERAGE_DIR=$coverage/$config/$t dv/run_tests.sh $config $t"
-  done
-}
-
-# every build in one make, the design verilated once per build
-rm -f "$builds.done"
-: >"$builds"
-{
-  dv/slot.sh --make make -s -k -f dv/tb.mk builds >"$builds"
-  touch "$builds.done"
-} &
-
-# the benches start beside the builds, and the tests of a build as soon as it is built
-{
-  {
-    echo "hash python3 dv/hash/check_hash.py --build build/hash"
-    echo "unit:up dv/unit/up/run.sh"
-    echo "unit:tag make -C dv/unit/tag run"
-    echo "unit:mshr make -C dv/unit/mshr regress"
-    echo "unit:dp dv/unit/dp/run.sh"
-    echo "unit:salt dv/unit/salt/run.sh"
-  } | longest_first
-  waiting=" $configs "
-  while [ -n "${waiting// /}" ]; do
-    running=1
-    [ -f "$builds.done" ] && running=0
-    for config in $waiting; do
-      if grep -q "^PASS build:$config " "$builds"; then
-        tests_of "$config" | longest_first
-      elif [ $running = 1 ] && ! grep -q " build:$config " "$builds"; then
-        continue
-      fi
-      waiting=${waiting/ $config / }
-    done
-    [ -n "${waiting// /}" ] && sleep 2
-  done
-} | xargs -P "$jobs" -L 1 dv/slot.sh dv/step.sh >"$summary"
-wait
-
-cat "$builds" >>"$summary"
+# every build in one make that takes its compile jobs from the pool, the design verilated once per build
+rm -f "$built"
+dv/slot.sh --make make -s -k -f dv/tb.mk builds > "$summary"
+touch "$built"
 for config in $configs; do
-  grep -q " build:$config " "$summary" || echo "FAIL build:$config (not run)" >>"$summary"
+  grep -q " build:$config " "$summary" || echo "FAIL build:$config (not run)" >> "$summary"
 done
 
+# steps, the longest of the previous run first so that the last ones finish together; a test does not
+# check its build again
+{
+  echo "hash python3 dv/hash/check_hash.py --build build/hash"
+  echo "unit:up dv/unit/up/run.sh"
+  echo "unit:tag make -C dv/unit/tag run"
+  echo "unit:mshr make -C dv/unit/mshr regress"
+  echo "unit:dp dv/unit/dp/run.sh"
+  echo "unit:salt dv/unit/salt/run.sh"
+  for config in $configs; do
+    grep -q "^PASS build:$config " "$summary" || continue
+    for t in $(dv/test_list.sh "$config"); do
+      mkdir -p "$coverage/$config/$t"
+      echo "$config:$t env CHT_BUILT=1 CHT_COVERAGE_DIR=$coverage/$config/$t dv/run_tests.sh $config $t"
+    done
+  done
+} | awk -v times="$previous" '
+  BEGIN { while ((getline line < times) > 0) { split(line, f, " "); seconds[f[1]] = f[2] } }
+  { print (($1 in seconds) ? seconds[$1] : 100000) "\t" $0 }' |
+  sort -t$'\t' -k1,1nr | cut -f2- |
+  xargs -P "$jobs" -L 1 dv/slot.sh dv/step.sh >> "$summary"
+
 # step times for the next run
-sed -n 's/^[A-Z]* \([^ ]*\) .*[( ]\([0-9][0-9]*\) s)$/\1 \2/p' "$summary" >"$previous"
+sed -n 's/^[A-Z]* \([^ ]*\) .*[( ]\([0-9][0-9]*\) s)$/\1 \2/p' "$summary" > "$previous"
 
 sort "$summary"
 echo
