@@ -9,6 +9,14 @@ previous=build/test_times.txt
 built=build/builds.done
 mkdir -p build/logs
 
+# without a previous run only the longest steps have a time, and the others follow them
+order=$previous
+unknown=100000
+if [ ! -f "$order" ]; then
+  order=dv/step_times.txt
+  unknown=0
+fi
+
 # the harness is built with coverage so that make coverage reads these runs
 export COVERAGE=${COVERAGE:-1}
 coverage=$PWD/build/coverage/data
@@ -49,9 +57,9 @@ done
       echo "$config:$t env CHT_BUILT=1 CHT_COVERAGE_DIR=$coverage/$config/$t dv/run_tests.sh $config $t"
     done
   done
-} | awk -v times="$previous" '
+} | awk -v times="$order" -v unknown="$unknown" '
   BEGIN { while ((getline line < times) > 0) { split(line, f, " "); seconds[f[1]] = f[2] } }
-  { print (($1 in seconds) ? seconds[$1] : 100000) "\t" $0 }' |
+  { print (($1 in seconds) ? seconds[$1] : unknown) "\t" $0 }' |
   sort -t$'\t' -k1,1nr | cut -f2- |
   xargs -P "$jobs" -L 1 dv/slot.sh dv/step.sh >> "$summary"
 

@@ -27,7 +27,7 @@ TB_SOURCES := $(wildcard $(ROOT)/dv/tb/*.cpp) $(wildcard $(ROOT)/dv/model/*.cpp)
 TB_HEADERS := $(wildcard $(ROOT)/dv/tb/*.h) $(wildcard $(ROOT)/dv/model/*.h)
 
 VFLAGS := --cc --exe -O3 --assert --top-module cht_llc -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --no-timing \
+  --x-assign unique --x-initial unique --no-timing --output-split-cfuncs 2000 \
   $(addprefix +define+,$(PARAMS)) -Mdir $(BUILD) -o Vtb \
   -CFLAGS "-std=c++17 -I$(ROOT)/dv/tb -I$(ROOT)/dv/model $(addprefix -D,$(PARAMS))"
 
