@@ -58,32 +58,97 @@ Of the 79 cover points, 59 were hit, 7 are excluded as unreachable and 13 were n
 Continuous integration
 ----------------------
 
-``.ci/run`` runs ``make -j lint elab`` and then ``make test``, ``make formal`` and ``make mutants`` in turn, with the
-harness built without coverage (``COVERAGE=0``). ``make coverage`` misses its target, so it runs outside CI until it
-meets it. It runs every target even when an earlier one fails, and ends with the wall and CPU time of each. Parallel jobs
-are taken from ``nproc`` (or ``JOBS``). The five harness builds share one job limit, the code that runs once per model is
-compiled without optimization, and the top-level tests and the mutants start longest first by the times of the previous
-run.
+``.ci/run`` runs ``make lint``, ``make elab`` and ``make test`` side by side. ``make formal`` and ``make mutants``
+join them once the harness builds of ``make test`` are done, because every top-level test waits for its build, and
+``make coverage`` runs as soon as ``make test`` has finished. Each harness build is built once, with coverage
+(``COVERAGE=1``), so that the coverage report reads the runs of ``make test``. Every step runs even when another one
+fails, and CI fails when any step fails. ``make coverage`` misses its target on this revision, so CI fails on it until
+the target is met. Each step writes its log to ``build/ci/<step>.log``, and the run prints the logs in a fixed order
+followed by the verdict, wall time and CPU time of every step.
 
-The CPU time of each step was measured on a loaded machine, except where noted. The 2-core figure divides the total
-by two, and the 8-core figure adds the longest serial parts (a build's largest file, ``prprime`` and the slowest mutant)
-to an eighth of the total.
+The steps share one pool of job slots, a named pipe (``build/ci/slots``) that holds one byte per free slot in the
+format of the GNU make job server. It holds ``JOBS`` slots, and ``JOBS`` defaults to ``nproc``. Every compile job of
+the harness builds, every lint and elab job, unit bench, top-level test, proof and mutant takes a slot before it
+starts and gives it back when it ends (``dv/slot.sh``), so a step uses the cores that the others leave idle and no
+more than ``JOBS`` jobs run at once. The unit benches are the exception, because Verilator compiles each of them with
+up to four jobs inside its one slot. The wall-clock limits of the mutants count from the moment the bench has its
+slot. ``make test`` run on its own makes a pool of its own with ``JOBS`` slots.
 
-=================================== ================ ===============================================
-Step                                CPU time         Source
-=================================== ================ ===============================================
-lint and elab, five builds each     85 s             measured
-five harness builds with coverage   about 2,600 s    default build measured (543 s), others scaled
-top-level tests, five builds        about 930 s      measured
-unit benches and hash check         not measured
-coverage report                     26 s             measured
-formal                              about 340 s      measured (``make formal``, 3 jobs, loaded machine)
-mutants, 30 rows and control        about 4,000 s    recorded times of the previous full run
-=================================== ================ ===============================================
+Within ``make test`` the five harness builds run first, in one make that takes its compile jobs from the pool. The
+unit benches, the hash check and the top-level tests follow, longest first by the times of the previous run
+(``build/test_times.txt``), and a test does not check its build again (``CHT_BUILT=1``). A clean clone has no
+previous run, so it starts the steps listed in ``dv/step_times.txt`` first, and ``prprime`` (about 700 s at the
+default build) is among them. The mutants start slowest first by the seconds in ``dv/mutants/results.tsv``.
 
-These figures were taken with the harness built with coverage, before CI dropped it. Without the unit benches, the
-total is about 7,900 s, which is about 65 minutes on 2 cores and about 25 minutes on 8.
+The harness builds split every generated function longer than 2,000 statements (``--output-split-cfuncs``). The
+sequential blocks of the design otherwise become functions of 8,000 to 11,000 lines, which the compiler takes most of
+the build to optimize. The split changes neither the coverage counts nor the speed of a test within the accuracy of
+the measurement below.
 
-On this revision, ``.ci/run`` in a clean clone on 8 cores, with another mutant run beside it, took 22 minutes from its
-start to the end of ``make test`` and 5 minutes for ``make formal``. Its ``make mutants`` step was stopped, and the
-mutants were run on their own with ``make mutants`` (18 minutes on 8 cores). The whole run was not timed end to end.
+Times
+~~~~~
+
+The times below were taken on the shared 8-core development machine while other work held its load average between 30
+and 50, so wall times are several times those of an idle machine, and CPU times (``/usr/bin/time``, and the shell's
+``times`` in ``.ci/run``) are the better guide. "Before" is the previous ``.ci/run``, one step after another, run at
+``JOBS=4``. "After" is this ``.ci/run`` in a clean clone with an empty ``HOME`` at ``JOBS=4``. Runs that could not
+finish on the loaded machine were stopped.
+
+=========== ==================================================== =====================================================
+Step        Before, wall and CPU                                 After, wall and CPU
+=========== ==================================================== =====================================================
+lint        85 s CPU with elab (earlier figure)                  298 s, 58 s CPU, pass
+elab                                                             130 s, 53 s CPU, pass
+test        stopped after 61 min in the harness builds           stopped in the harness builds
+            (``COVERAGE=1``), ``COVERAGE=0`` not run
+coverage    not in CI                                            not reached
+formal      842 s, 243 s CPU, two proofs stopped at their 480 s  not reached
+            limit by the load
+mutants     stopped in the control runs to free the machine      not reached
+=========== ==================================================== =====================================================
+
+================================================ ============= ============
+Default harness build                            Wall          CPU
+================================================ ============= ============
+without coverage, ``JOBS=2``                     649 s         530 s
+with coverage, ``JOBS=2``                        1,795 s       1,193 s
+with coverage and the split, ``JOBS=4``          417 s         368 s
+================================================ ============= ============
+
+=================================== ===================== ===================== =====================
+Test at the default build           CPU without split     CPU with split        Scale
+=================================== ===================== ===================== =====================
+``random_stress``                   3.7 s                 3.2 s                 0.3
+``random``                          4.6 s                 3.8 s                 0.3
+``prprime``                         70.1 s                69.8 s                0.1
+=================================== ===================== ===================== =====================
+
+Both ``prprime`` runs wrote the same coverage file. In the first side by side run, which was stopped to change the
+order of the steps, ``cht_dp_wb_buf`` passed in 142 s, the control runs of two mutant benches passed and the hash check
+passed in 88 s.
+
+Estimates
+~~~~~~~~~
+
+The whole run was not timed on an idle machine, so the 8-core and 2-core times are estimates. They add the CPU time of
+each step, divide the sum by the number of cores, because the pool keeps every core busy until the last jobs, and add
+the longest job that can start late.
+
+=================================== ============ =====================================================
+Step                                CPU time     Source
+=================================== ============ =====================================================
+lint and elab, five builds each     111 s        measured
+five harness builds with coverage   about 1,900  default build measured (368 s), others scaled
+unit benches and hash check         about 3,000  rough, from the bench times of the mutant table
+top-level tests, five builds        about 1,500  earlier figure (930 s) and ``prprime`` (about 700 s)
+coverage report                     26 s         earlier figure
+formal                              about 400    earlier figure (340 s) and the two proofs stopped here
+mutants, 30 rows and control        about 5,900  wall times in ``results.tsv`` (5,079 s), control 800 s
+total                               about 12,800
+=================================== ============ =====================================================
+
+On 8 cores this is about 1,600 s of work per core. ``prprime`` starts as soon as the builds are done and ends well
+before the mutants, and the slowest mutant takes 320 s, so the run should take about 30 minutes. On 2 cores the same
+work takes about 6,400 s, so the run should take about 110 minutes. The mutant and bench figures are wall times of
+runs on a loaded machine and overstate their CPU time, so both estimates are high rather than low. The previous
+order, one step after another, took 1,679 s on 8 cores without coverage.
