@@ -88,8 +88,8 @@ the measurement below.
 Times
 ~~~~~
 
-The times below were taken on the shared 8-core development machine while other work held its load average between 30
-and 50, so wall times are several times those of an idle machine, and CPU times (``/usr/bin/time``, and the shell's
+The times below were taken on the shared 8-core development machine with a load average mostly between 20 and 47
+(median 36), so wall times are several times those of an idle machine, and CPU times (``/usr/bin/time``, and the shell's
 ``times`` in ``.ci/run``) are the better guide. "Before" is the previous ``.ci/run``, one step after another, run at
 ``JOBS=4``. "After" is this ``.ci/run`` in a clean clone with an empty ``HOME`` at ``JOBS=4``. Runs that could not
 finish on the loaded machine were stopped.
@@ -97,14 +97,14 @@ finish on the loaded machine were stopped.
 =========== ==================================================== =====================================================
 Step        Before, wall and CPU                                 After, wall and CPU
 =========== ==================================================== =====================================================
-lint        85 s CPU with elab (earlier figure)                  298 s, 58 s CPU, pass
-elab                                                             130 s, 53 s CPU, pass
-test        stopped after 61 min in the harness builds           stopped in the harness builds
-            (``COVERAGE=1``), ``COVERAGE=0`` not run
+lint        85 s CPU with elab (earlier figure)                  160 s, 53 s CPU, pass
+elab                                                             106 s, 52 s CPU, pass
+test        stopped after 61 min in the harness builds           five builds passed in about 1,000 s each, then
+            (``COVERAGE=1``), ``COVERAGE=0`` not run             stopped after 7 min of steps
 coverage    not in CI                                            not reached
-formal      842 s, 243 s CPU, two proofs stopped at their 480 s  not reached
+formal      842 s, 243 s CPU, two proofs stopped at their 480 s  stopped, the first 4 of 10 passed
             limit by the load
-mutants     stopped in the control runs to free the machine      not reached
+mutants     stopped in the control runs to free the machine      stopped, 5 control runs passed
 =========== ==================================================== =====================================================
 
 ================================================ ============= ============
@@ -123,9 +123,8 @@ Test at the default build           CPU without split     CPU with split        
 ``prprime``                         70.1 s                69.8 s                0.1
 =================================== ===================== ===================== =====================
 
-Both ``prprime`` runs wrote the same coverage file. In the first side by side run, which was stopped to change the
-order of the steps, ``cht_dp_wb_buf`` passed in 142 s, the control runs of two mutant benches passed and the hash check
-passed in 88 s.
+Both ``prprime`` runs wrote the same coverage file. In an earlier side by side run, stopped to change the order of
+the steps, the hash check passed in 88 s.
 
 Estimates
 ~~~~~~~~~
@@ -137,7 +136,7 @@ the longest job that can start late.
 =================================== ============ =====================================================
 Step                                CPU time     Source
 =================================== ============ =====================================================
-lint and elab, five builds each     111 s        measured
+lint and elab, five builds each     105 s        measured
 five harness builds with coverage   about 1,900  default build measured (368 s), others scaled
 unit benches and hash check         about 3,000  rough, from the bench times of the mutant table
 top-level tests, five builds        about 1,500  earlier figure (930 s) and ``prprime`` (about 700 s)
