@@ -34,7 +34,7 @@ Module            Contents
 cht_up_port       AXI4 slave, burst checks, ingress queues per domain, order tables per direction, write data
                   buffer, admission, R and B queues with space reservation, same-ID guard across domains
 cht_tag_pipe      op arbiter, hash stage, R tag banks and R state banks, bypass, decision register, init sweep;
-                  contains cht_tag_arb, cht_tag_compare, cht_tag_decide, cht_tag_lfsr, cht_dom_alloc and 2R
+                  contains cht_tag_arb, cht_tag_compare, cht_tag_decide, cht_tag_lfsr, cht_dom_alloc and R
                   instances of cht_hash
 cht_dom_alloc     victim choice at FILL (way masks, occupancy caps, own-line eviction, masked tree-PLRU) and the
                   occupancy counters
@@ -141,11 +141,12 @@ Cycle   Stage     Work
 ======= ========= ==============================================================================================
 0       --        AR or AW and W handshakes, request written into its ingress queue
 1       issue     admission picks a domain, the arbiter grants one op, op into ``hash_op_r``
-2       hash      2R Toeplitz hashers compute current and previous candidate sets, registered into ``read_set_r``;
-                  reservations and issue of cycle 1 reach the credit counts
+2       hash      R Toeplitz hashers compute the candidate sets under the salts of the epoch searched (the
+                  previous one for PROBE_OLD), registered into ``read_set_r``; reservations and issue of cycle 1
+                  reach the credit counts
 3       read      tag and state banks read at ``read_set_r``
-4       compare   RAM outputs with bypass, R x WAYS compare, MSHR line and WAIT CAM; hit vector, rows, CAM
-                  results and the same-line flag registered
+4       compare   RAM outputs with bypass, R x WAYS compare, MSHR line and WAIT CAM; hit vector, tags as read,
+                  corrected epochs, owners and state rows, CAM results and the same-line flag registered
 5       decide    rows and hit vector corrected for the decision one ahead, MSHR view checked again, decision
                   ``decision_nxt``; MSHR entries, order tickets, the choice LFSR and the occupancy change update
                   at the end of this cycle, and the decision is registered in ``decision_r``
@@ -214,18 +215,32 @@ so no op waits for a tag, valid, dirty or PLRU change of another, and a stream o
 ============= ================================= ===================================================================
 Op ahead by   Its write                         Seen by
 ============= ================================= ===================================================================
-1 cycle       decided in this op's compare      decide stage: the registered rows of the bank and set that
-              cycle, written in its decide      ``decision_r`` writes are replaced by the written rows, hit bits
-              cycle                             are masked with the corrected valid bits, and the way a FILL
-                                                installs hits when the FILL's line equals this op's line (compared
-                                                at stage 4)
-2 cycles      written in this op's compare      compare stage: ``decision_r`` rows replace the RAM output
-              cycle
+1 cycle       decided in this op's compare      decide stage: the registered state row of the bank and set that
+              cycle, written in its decide      ``decision_r`` writes is replaced by the written row, the way a
+              cycle                             FILL installs is patched, hit bits are masked with the corrected
+                                                valid bits, and the way a FILL installs hits when the FILL's line
+                                                equals this op's line (compared at stage 4)
+2 cycles      written in this op's compare      compare stage: the ``decision_r`` state row replaces the RAM
+              cycle                             output, and the way a FILL installs is patched
 3 cycles      written in this op's read cycle   state rows: compare stage takes the row written one cycle earlier,
                                                 because a 1R1W bank returns the old row; tag rows: the FILL bubble
                                                 keeps such an op from issuing
 4 or more     landed before the read            bank read
 ============= ================================= ===================================================================
+
+A FILL changes one entry of a tag row, so tag rows are never bypassed whole. A patched way takes the epoch and owner
+of the installed entry (``tag_entry_r``), and in the compare stage its hit comes from one extra comparison with that
+entry instead of the RAM output. The tags go to the decide stage as read, together with the patch of the op two ahead
+(bank match, way and tag). The decide stage needs full tags of one row only, that of the bank a FILL allocates in or a
+WALK cleans. That row is selected after the allocation, both patches are applied to it, and it supplies the tag row a
+FILL writes and the victim of a FILL or WALK.
+
+The decide stage starts from registers. Its match with the op one ahead is registered from ``decision_nxt`` at the
+end of the compare stage, and the epoch, the way masks and the occupancy caps are used a cycle after their source
+registers. The epoch changes only while the pipeline is empty, and an op granted in that cycle hashes a cycle later
+with the new value. A new mask or cap applies from the second cycle after its APB write. The victim tag is formed for
+``decision_r`` only and is zero in ``decision_nxt`` (port ``o_dec_nxt``), so the row selection stays off the unit's
+output budget.
 
 Decisions
 ~~~~~~~~~

@@ -134,6 +134,12 @@ package cht_pkg;
     owner_t owner;
   } tag_entry_t;
 
+  // epoch and owner of a stored entry, the fields read beyond the compare stage
+  typedef struct packed {
+    logic   epoch;
+    owner_t owner;
+  } tag_meta_t;
+
   // state bank row
   typedef struct packed {
     logic [WAYS-1:0]      valid;

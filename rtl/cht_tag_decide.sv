@@ -10,7 +10,8 @@ module cht_tag_decide
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                 i_epoch,
     input  index_t     [      R-1:0]             i_set,
-    input  tag_entry_t [      R-1:0][  WAYS-1:0] i_tags,
+    input  tag_meta_t  [      R-1:0][  WAYS-1:0] i_meta,
+    input  tag_entry_t [   WAYS-1:0]             i_row,
     input  state_row_t [      R-1:0]             i_states,
     input  logic       [      R-1:0][  WAYS-1:0] i_hit,
     input  mshr_view_t                           i_view,
@@ -19,10 +20,10 @@ module cht_tag_decide
     input  way_t                                 i_alloc_way,
     input  logic                                 i_victim_valid,
     input  logic                                 i_victim_dirty,
-    input  tag_entry_t                           i_victim,
     output dec_t                                 o_dec,
     output logic                                 o_tag_we,
     output tag_entry_t [   WAYS-1:0]             o_tag_row,
+    output tag_entry_t                           o_tag_entry,
     output logic                                 o_state_we,
     output state_row_t                           o_state_row,
     output logic                                 o_inc_valid,
@@ -38,15 +39,16 @@ module cht_tag_decide
   logic                  response_due;
   dec_e                  miss_kind;
 
-  tag_entry_t [WAYS-1:0] walk_tags;
+  tag_meta_t  [WAYS-1:0] walk_meta;
   way_mask_t             walk_valid;
   way_mask_t             walk_written;
   way_mask_t             walk_old;
   way_mask_t             walk_dirty;
   way_mask_t             walk_victim;
   way_mask_t             walk_inval;
+  way_t                  victim_way;
 
-  tag_entry_t [WAYS-1:0] row_tags;
+  tag_meta_t  [WAYS-1:0] row_meta;
   state_row_t            row_state;
   way_mask_t             leaving;
   way_mask_t             way_bit;
@@ -70,17 +72,20 @@ module cht_tag_decide
   assign hit_any = |i_hit;
 
   // walk row
-  assign walk_tags = i_tags[i_op.walk_bank];
+  assign walk_meta = i_meta[i_op.walk_bank];
   assign walk_valid = i_states[i_op.walk_bank].valid;
   assign walk_written = i_states[i_op.walk_bank].dirty;
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      walk_old[w] = walk_valid[w] && (walk_tags[w].epoch != i_epoch);
+      walk_old[w] = walk_valid[w] && (walk_meta[w].epoch != i_epoch);
     end
   end
   assign walk_dirty = walk_old & walk_written;
   assign walk_victim = walk_dirty & (~walk_dirty + 1'b1);
   assign walk_inval = (walk_old & ~walk_dirty) | walk_victim;
+
+  // the row holds the fill's bank or the walk's bank
+  assign victim_way = (i_op.op == OP_WALK) ? first_way(walk_dirty) : i_alloc_way;
 
   // lookup outcome shared by new and replay
   assign error_new = i_op.req.is_error;
@@ -152,13 +157,12 @@ module cht_tag_decide
         o_dec.line_owner   = i_op.req.domain;
         o_dec.victim_valid = i_alloc && i_victim_valid;
         o_dec.victim_dirty = i_alloc && i_victim_valid && i_victim_dirty;
-        o_dec.victim       = i_victim;
       end
       OP_PROBE_OLD: begin
         o_dec.hit        = hit_any;
         o_dec.kind       = hit_any ? DEC_PROBE_HIT : DEC_PROBE_MISS;
         o_dec.line_dirty = hit_any && i_states[hit_bank].dirty[hit_way];
-        o_dec.line_owner = hit_any ? i_tags[hit_bank][hit_way].owner : '0;
+        o_dec.line_owner = hit_any ? i_meta[hit_bank][hit_way].owner : '0;
       end
       OP_WALK: begin
         o_dec.kind         = DEC_WALK;
@@ -167,23 +171,25 @@ module cht_tag_decide
         o_dec.way          = first_way(walk_dirty);
         o_dec.victim_valid = (walk_dirty != '0);
         o_dec.victim_dirty = (walk_dirty != '0);
-        o_dec.victim       = walk_tags[first_way(walk_dirty)];
         o_dec.walk_clean   = ((walk_dirty & (walk_dirty - 1'b1)) == '0);
       end
       default: begin
         o_dec.kind = DEC_NONE;
       end
     endcase
+
+    o_dec.victim = i_row[victim_way];
   end
 
   // row updates
-  assign row_tags  = i_tags[o_dec.bank];
-  assign row_state = i_states[o_dec.bank];
-  assign way_bit   = way_mask_t'(1) << o_dec.way;
+  assign row_meta    = i_meta[o_dec.bank];
+  assign row_state   = i_states[o_dec.bank];
+  assign way_bit     = way_mask_t'(1) << o_dec.way;
+  assign o_tag_entry = '{tag: tag, epoch: i_epoch, owner: i_op.req.domain};
 
   always_comb begin
     o_tag_we    = 1'b0;
-    o_tag_row   = row_tags;
+    o_tag_row   = i_row;
     o_state_we  = 1'b0;
     o_state_row = row_state;
     leaving     = '0;
@@ -198,9 +204,7 @@ module cht_tag_decide
         end
         DEC_FILL: begin
           o_tag_we                     = 1'b1;
-          o_tag_row[o_dec.way].tag     = tag;
-          o_tag_row[o_dec.way].epoch   = i_epoch;
-          o_tag_row[o_dec.way].owner   = i_op.req.domain;
+          o_tag_row[i_alloc_way]       = o_tag_entry;
           o_state_we                   = 1'b1;
           o_state_row.valid            = row_state.valid | way_bit;
           o_state_row.dirty[o_dec.way] = i_op.fill_dirty;
@@ -236,8 +240,8 @@ module cht_tag_decide
   always_comb begin
     for (int d = 0; d < DOMAINS; d++) begin
       for (int w = 0; w < WAYS; w++) begin
-        leave_owned[d][w] = leaving[w] && (row_tags[w].owner == owner_t'(d));
-        walk_owned[d][w]  = walk_inval[w] && (walk_tags[w].owner == owner_t'(d));
+        leave_owned[d][w] = leaving[w] && (row_meta[w].owner == owner_t'(d));
+        walk_owned[d][w]  = walk_inval[w] && (walk_meta[w].owner == owner_t'(d));
       end
       if (i_valid && (i_op.op == OP_WALK)) begin
         o_dec_count[d] = '0;
@@ -259,7 +263,8 @@ module cht_tag_decide
   a_victim_matches_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_valid && (o_dec.kind == DEC_FILL) && i_victim_valid) |->
-      (row_state.valid[o_dec.way] && (row_tags[o_dec.way] == i_victim)));
+      (row_state.valid[o_dec.way] && (row_meta[o_dec.way].owner == o_dec.victim.owner) &&
+       (row_meta[o_dec.way].epoch == o_dec.victim.epoch)));
   a_single_leave :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_valid && (i_op.op != OP_WALK)) |-> $onehot0(

@@ -151,6 +151,9 @@ module tb_cht_tag_pipe;
   bit                           random_free;
   bit                           prev_dec_valid;
   dec_t                         prev_dec;
+  bit                           victim_due;
+  tag_entry_t                   victim_expected;
+  string                        victim_kind;
 
   int                           errors;
   int                           decisions;
@@ -512,20 +515,24 @@ module tb_cht_tag_pipe;
              ));
       end
     end
+    // the victim tag is checked a cycle later in the decision register, the port leaves it zero
+    if (got.victim != '0) begin
+      fail("victim tag on the decision port");
+    end
     if (exp.kind inside {DEC_FILL, DEC_WALK}) begin
-      if (got.victim_valid != exp.victim_valid || got.victim_dirty != exp.victim_dirty ||
-          (exp.victim_valid && got.victim != exp.victim)) begin
+      if (got.victim_valid != exp.victim_valid || got.victim_dirty != exp.victim_dirty) begin
         fail($sformatf(
-             "%s victim %0d/%0d/%h expected %0d/%0d/%h",
+             "%s victim %0d/%0d expected %0d/%0d",
              exp.kind.name(),
              got.victim_valid,
              got.victim_dirty,
-             got.victim,
              exp.victim_valid,
-             exp.victim_dirty,
-             exp.victim
+             exp.victim_dirty
              ));
       end
+      victim_due      = exp.victim_valid;
+      victim_expected = exp.victim;
+      victim_kind     = exp.kind.name();
     end
     if (exp.kind == DEC_PROBE_HIT &&
         (got.line_dirty != exp.line_dirty || got.line_owner != exp.line_owner)) begin
@@ -641,7 +648,12 @@ module tb_cht_tag_pipe;
       fail("idle flag");
     end
 
-    // the decision register holds the decision of the previous cycle
+    // the decision register holds the decision of the previous cycle, with its victim tag
+    if (victim_due && dec.victim != victim_expected) begin
+      fail($sformatf("%s victim %h expected %h", victim_kind, dec.victim, victim_expected));
+    end
+    victim_due = 0;
+    prev_dec.victim = dec.victim;
     if (dec.valid != prev_dec_valid || (prev_dec_valid && dec != prev_dec)) begin
       fail("decision register differs from the previous decision");
     end
