@@ -266,9 +266,9 @@ FILL writes and the victim of a FILL or WALK.
 The decide stage starts from registers. Its match with the op one ahead is registered from ``decision_nxt`` at the
 end of the compare stage, and the epoch, the way masks and the occupancy caps are used a cycle after their source
 registers. The epoch changes only while the pipeline is empty, and an op granted in that cycle hashes a cycle later
-with the new value. A new mask or cap applies from the second cycle after its APB write. The victim tag is formed for
-``decision_r`` only and is zero in ``decision_nxt`` (port ``o_dec_nxt``), so the row selection stays off the unit's
-output budget.
+with the new value. A new mask or cap applies from the second cycle after its APB write. The victim tag leaves on ``o_dec_nxt``
+because the data path registers the victim's salt and tag from it to restore the address at the decision register's
+edge. That path from the row selection through the port is the unit's worst output path.
 
 Decisions
 ~~~~~~~~~

@@ -480,12 +480,8 @@ module cht_tag_pipe
       .o_dec_count   (dec_count)
   );
 
-  // The data path reads the victim tag from the decision register only, so the port leaves it
-  // zero to keep the row and victim multiplexers off the output budget.
-  always_comb begin
-    o_dec_nxt        = decision_nxt;
-    o_dec_nxt.victim = '0;
-  end
+  // the data path registers the victim's salt and tag from this port to restore its address
+  assign o_dec_nxt = decision_nxt;
 
   // decision register and array writes
   always_ff @(posedge i_clk) begin

@@ -515,8 +515,8 @@ module tb_cht_tag_pipe;
              ));
       end
     end
-    // the victim tag is checked a cycle later in the decision register, the port leaves it zero
-    if (got.victim != '0) begin
+    // the victim tag is checked on the port here and a cycle later in the decision register
+    if (exp.kind inside {DEC_FILL, DEC_WALK} && exp.victim_valid && got.victim != exp.victim) begin
       fail("victim tag on the decision port");
     end
     if (exp.kind inside {DEC_FILL, DEC_WALK}) begin
