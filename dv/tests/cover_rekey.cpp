@@ -128,7 +128,7 @@ CHT_TEST(cover_rekey_phase_ops) {
     h.drain();
     rk.check_after();
 
-    // second re-key: the stream starts shortly before the walk would end alone, and domain 0
+    // later re-keys: the stream starts shortly before the walk would end alone, and domain 0
     // reads its own lines in every slot the stream leaves, so the pipeline is full when the
     // last set has been walked
     if (h.apb_write(reg::dom(1, reg::MSHR_QUOTA), uint32_t(h.cfg.mshrs - 4))) h.fail("MSHR_QUOTA write refused");
@@ -144,28 +144,33 @@ CHT_TEST(cover_rekey_phase_ops) {
         own_next++;
       }
     };
-    Rekey rk2(b);
-    rk2.start();
-    if (!rk2.wait_walking()) h.fail("STATUS.WALKING not seen after the second draw");
-    uint64_t quiet = walk_cycles > 400 ? walk_cycles - 400 : 0;
-    uint64_t walk2 = h.cycle();
-    while (h.cycle() - walk2 < quiet) h.tick(64);
-    stream.on = true;
-    uint64_t end_start = h.cycle();
-    bool busy = true;
-    while (busy && h.cycle() - end_start < 200000) {
-      for (int i = 0; i < 4; i++) {
-        own_reads();
-        stream.step();
-        h.tick();
+    // repeated with the stream started at a different distance from the walk's end, because a
+    // REPLAY reaches the decision during that drain only when its offer falls in its few cycles
+    for (int round = 0; round < 4; round++) {
+      Rekey rk2(b);
+      rk2.start();
+      if (!rk2.wait_walking()) h.fail(fmt("round %d: STATUS.WALKING not seen after the draw", round));
+      uint64_t lead = 400 + 61 * uint64_t(round);
+      uint64_t quiet = walk_cycles > lead ? walk_cycles - lead : 0;
+      uint64_t walk2 = h.cycle();
+      while (h.cycle() - walk2 < quiet) h.tick(64);
+      stream.on = true;
+      uint64_t end_start = h.cycle();
+      bool busy = true;
+      while (busy && h.cycle() - end_start < 200000) {
+        for (int i = 0; i < 4; i++) {
+          own_reads();
+          stream.step();
+          h.tick();
+        }
+        busy = (status(h) & 2) != 0;
       }
-      busy = (status(h) & 2) != 0;
+      if (busy) h.fail(fmt("round %d: the walk did not end under the replay stream", round));
+      stream.run(300);
+      stream.on = false;
+      h.drain();
+      rk2.check_after();
     }
-    if (busy) h.fail("the walk did not end under the replay stream");
-    stream.run(300);
-    stream.on = false;
-    h.drain();
-    rk2.check_after();
 
     // the domain without ways installed nothing
     uint32_t occupancy = h.apb_rd(reg::dom(1, reg::OCCUPANCY));
