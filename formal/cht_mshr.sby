@@ -19,7 +19,7 @@ timeout 480
 smtbmc yices
 
 [script]
-read_slang -D CHT_R=2 -D CHT_WAYS=2 -D CHT_MSHRS=4 -D CHT_DOMAINS=2 -D CHT_CAPACITY_KIB=1 cht_pkg.sv cht_ram_1r1w.sv cht_tag_arb.sv cht_tag_decide.sv cht_order_tickets.sv cht_mshr_pick.sv cht_mshr_entry.sv cht_mshr.sv cht_mshr_sva.sv cht_mshr_formal.sv --top cht_mshr_formal
+read_slang -D CHT_R=2 -D CHT_WAYS=2 -D CHT_MSHRS=4 -D CHT_DOMAINS=2 -D CHT_CAPACITY_KIB=1 cht_pkg.sv cht_ram_1r1w.sv cht_tag_arb.sv cht_tag_decide.sv cht_order_tickets.sv cht_mshr_pick.sv cht_mshr_entry.sv cht_mshr_offer.sv cht_mshr.sv cht_mshr_sva.sv cht_mshr_formal.sv --top cht_mshr_formal
 prep -top cht_mshr_formal
 lines: chformal -assert -remove c:* c:*a_unique_line %d
 targets: chformal -assert -remove c:*a_unique_line c:*after_writeback %u
@@ -34,6 +34,7 @@ covers: chformal -assert -remove
 ../rtl/cht_order_tickets.sv
 ../rtl/cht_mshr_pick.sv
 ../rtl/cht_mshr_entry.sv
+../rtl/cht_mshr_offer.sv
 ../rtl/cht_mshr.sv
 ../dv/sva/cht_mshr_sva.sv
 cht_mshr_formal.sv

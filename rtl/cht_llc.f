@@ -22,6 +22,7 @@ rtl/cht_tag_pipe.sv
 rtl/cht_order_tickets.sv
 rtl/cht_mshr_pick.sv
 rtl/cht_mshr_entry.sv
+rtl/cht_mshr_offer.sv
 rtl/cht_mshr.sv
 rtl/cht_dp_restore.sv
 rtl/cht_dp_fill_buf.sv

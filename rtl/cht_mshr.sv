@@ -62,8 +62,6 @@ module cht_mshr
     output owner_t o_release_domain
 );
 
-  localparam logic [7:0] AR_LEN = 8'd1;
-  localparam logic [2:0] AR_SIZE = 3'd5;
   // Two slots cover a reservation of the tag arbiter in the same cycle, and the third one it
   // made a cycle earlier, which the counts show only a cycle late.
   localparam int unsigned SERVE_ROOM = 3;
@@ -126,8 +124,6 @@ module cht_mshr
   logic                                             serve_end_valid;
   logic           [     MSHRS-1:0]                  claim;
   logic           [     MSHRS-1:0]                  wait_match;
-  logic           [     MSHRS-1:0]                  fill_candidate;
-  logic           [     MSHRS-1:0]                  replay_candidate;
   logic           [     MSHRS-1:0]                  serve_candidate;
 
   logic           [WB_ENTRIES-1:0]                  alloc_hazard;
@@ -162,26 +158,6 @@ module cht_mshr
   logic                                             ahead_wait;
   logic                                             ahead_taken;
 
-  logic                                             ar_pick_valid;
-  mshr_idx_t                                        ar_pick;
-  logic                                             ar_load;
-  logic                                             ar_valid_r;
-  mshr_idx_t                                        ar_entry_r;
-  line_addr_t                                       ar_line;
-  logic                                             fill_pick_valid;
-  mshr_idx_t                                        fill_pick;
-  logic                                             fill_load;
-  logic                                             fill_offer_valid_r;
-  mshr_idx_t                                        fill_offer_r;
-  mshr_idx_t                                        fill_read;
-  line_addr_t                                       fill_line;
-  logic                                             replay_pick_valid;
-  mshr_idx_t                                        replay_pick;
-  logic                                             replay_load;
-  logic                                             offer_valid_r;
-  mshr_idx_t                                        offer_entry_r;
-  mshr_idx_t                                        offer_read;
-  mshr_head_t                                       head_row;
   logic                                             serve_pick_valid;
   mshr_idx_t                                        serve_pick;
   logic                                             release_pick_valid;
@@ -345,8 +321,8 @@ module cht_mshr
     end
   end
 
-  // every target for the service reader, the heads with their lines again for the replay reader,
-  // and the lines once more for the AR and FILL readers
+  // every target for the service reader, while the offer path keeps its own copies of the
+  // heads and lines
   cht_ram_1r1w #(
       .DEPTH(MSHRS * TARGETS),
       .WIDTH($bits(mshr_target_t))
@@ -358,19 +334,6 @@ module cht_mshr
       .i_we   (target_write),
       .i_waddr({decision.entry, write_index}),
       .i_wdata(incoming)
-  );
-
-  cht_ram_1r1w #(
-      .DEPTH(MSHRS),
-      .WIDTH($bits(mshr_head_t))
-  ) u_head_ram (
-      .i_clk  (i_clk),
-      .i_re   (1'b1),
-      .i_raddr(offer_read),
-      .o_rdata(head_row),
-      .i_we   (head_write),
-      .i_waddr(decision.entry),
-      .i_wdata({decision.req.line, incoming})
   );
 
   // the ticket behind the served target, for the entry to load a cycle later
@@ -528,178 +491,41 @@ module cht_mshr
   assign serve_end_valid = serve_pick_valid && !held[serve_pick] && fill_error[serve_pick] &&
       last[serve_pick];
 
-  // downstream reads
-  cht_mshr_pick #(
-      .COUNT(MSHRS)
-  ) u_ar_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(ar_request),
-      .i_advance(ar_load),
-      .o_valid  (ar_pick_valid),
-      .o_index  (ar_pick)
+  // downstream reads, fill and replay offers
+  cht_mshr_offer u_offer (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_head_write     (head_write),
+      .i_head_entry     (decision.entry),
+      .i_head_line      (decision.req.line),
+      .i_head_target    (incoming),
+      .i_ar_request     (ar_request),
+      .i_fill_request   (fill_request),
+      .i_replay_request (replay_request),
+      .i_claim          (claim),
+      .i_is_probe       (is_probe),
+      .i_owner          (owner),
+      .i_dirty          (dirty),
+      .i_hazard         (hazard),
+      .i_line           (line),
+      .o_ar_grant       (ar_grant),
+      .o_fill_grant     (fill_grant),
+      .o_replay_grant   (replay_grant),
+      .o_fill_valid     (o_fill_valid),
+      .o_fill_op        (o_fill_op),
+      .i_fill_issue     (i_fill_issue),
+      .o_replay_valid   (o_replay_valid),
+      .o_replay_op      (o_replay_op),
+      .o_replay_is_probe(o_replay_is_probe),
+      .i_replay_issue   (i_replay_issue),
+      .o_m_arvalid      (o_m_arvalid),
+      .i_m_arready      (i_m_arready),
+      .o_m_arid         (o_m_arid),
+      .o_m_araddr       (o_m_araddr),
+      .o_m_arlen        (o_m_arlen),
+      .o_m_arsize       (o_m_arsize),
+      .o_m_arburst      (o_m_arburst)
   );
-
-  assign ar_load = ar_pick_valid && (!ar_valid_r || i_m_arready);
-
-  always_comb begin
-    for (int e = 0; e < MSHRS; e++) begin
-      ar_grant[e] = ar_load && (ar_pick == mshr_idx_t'(e));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
-      ar_entry_r <= '0;
-    end else if (ar_load) begin
-      ar_valid_r <= 1'b1;
-      ar_entry_r <= ar_pick;
-    end else if (i_m_arready) begin
-      ar_valid_r <= 1'b0;
-    end
-  end
-
-  // the read data holds the address while AR waits
-  cht_ram_1r1w #(
-      .DEPTH(MSHRS),
-      .WIDTH(LINE_ADDR_BITS)
-  ) u_ar_line_ram (
-      .i_clk  (i_clk),
-      .i_re   (ar_load),
-      .i_raddr(ar_pick),
-      .o_rdata(ar_line),
-      .i_we   (head_write),
-      .i_waddr(decision.entry),
-      .i_wdata(decision.req.line)
-  );
-
-  assign o_m_arvalid = ar_valid_r;
-  assign o_m_arid    = ID_BITS'(ar_entry_r);
-  assign o_m_araddr  = {ar_line, {OFFSET_BITS{1'b0}}};
-  assign o_m_arlen   = AR_LEN;
-  assign o_m_arsize  = AR_SIZE;
-  assign o_m_arburst = BURST_INCR;
-
-  // fill requests
-  // The line is read in the cycle of the pick, so an entry is offered a cycle after its pick. The
-  // offer is withheld in every cycle in which the decide stage may merge into the entry.
-  assign fill_load = !o_fill_valid || i_fill_issue;
-
-  always_comb begin
-    fill_candidate = fill_request & ~claim;
-    if (fill_offer_valid_r) begin
-      fill_candidate[fill_offer_r] = 1'b0;
-    end
-  end
-
-  cht_mshr_pick #(
-      .COUNT(MSHRS)
-  ) u_fill_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(fill_candidate),
-      .i_advance(fill_load && fill_pick_valid),
-      .o_valid  (fill_pick_valid),
-      .o_index  (fill_pick)
-  );
-
-  assign fill_read = fill_load ? fill_pick : fill_offer_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_offer_valid_r <= 1'b0;
-      fill_offer_r       <= '0;
-    end else if (fill_load) begin
-      fill_offer_valid_r <= fill_pick_valid;
-      fill_offer_r       <= fill_pick;
-    end
-  end
-
-  cht_ram_1r1w #(
-      .DEPTH(MSHRS),
-      .WIDTH(LINE_ADDR_BITS)
-  ) u_fill_line_ram (
-      .i_clk  (i_clk),
-      .i_re   (1'b1),
-      .i_raddr(fill_read),
-      .o_rdata(fill_line),
-      .i_we   (head_write),
-      .i_waddr(decision.entry),
-      .i_wdata(decision.req.line)
-  );
-
-  always_comb begin
-    o_fill_valid         = fill_offer_valid_r && fill_request[fill_offer_r] && !claim[fill_offer_r];
-    o_fill_op            = '0;
-    o_fill_op.entry      = fill_offer_r;
-    o_fill_op.req.line   = fill_line;
-    o_fill_op.req.domain = owner[fill_offer_r];
-    o_fill_op.fill_dirty = dirty[fill_offer_r];
-    for (int e = 0; e < MSHRS; e++) begin
-      fill_grant[e] = i_fill_issue && (fill_offer_r == mshr_idx_t'(e));
-    end
-  end
-
-  // replay and probe requests
-  // The head row is read in the cycle of the pick, so an entry is offered a cycle after its pick
-  // and stays offered while it asks.
-  assign replay_load = !o_replay_valid || i_replay_issue;
-
-  always_comb begin
-    replay_candidate = replay_request;
-    if (offer_valid_r) begin
-      replay_candidate[offer_entry_r] = 1'b0;
-    end
-  end
-
-  cht_mshr_pick #(
-      .COUNT(MSHRS)
-  ) u_replay_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(replay_candidate),
-      .i_advance(replay_load && replay_pick_valid),
-      .o_valid  (replay_pick_valid),
-      .o_index  (replay_pick)
-  );
-
-  assign offer_read = replay_load ? replay_pick : offer_entry_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      offer_valid_r <= 1'b0;
-      offer_entry_r <= '0;
-    end else if (replay_load) begin
-      offer_valid_r <= replay_pick_valid;
-      offer_entry_r <= replay_pick;
-    end
-  end
-
-  always_comb begin
-    o_replay_valid       = offer_valid_r && replay_request[offer_entry_r];
-    o_replay_is_probe    = is_probe[offer_entry_r];
-    o_replay_op          = '0;
-    o_replay_op.entry    = offer_entry_r;
-    o_replay_op.req.line = head_row.line;
-    if (o_replay_is_probe) begin
-      o_replay_op.req.domain = owner[offer_entry_r];
-    end else begin
-      o_replay_op.req.is_write   = head_row.target.is_write;
-      o_replay_op.req.is_error   = head_row.target.is_error;
-      o_replay_op.req.first_half = head_row.target.first_half;
-      o_replay_op.req.len        = head_row.target.len;
-      o_replay_op.req.full_line  = head_row.target.full_line;
-      o_replay_op.req.id         = head_row.target.id;
-      o_replay_op.req.domain     = head_row.target.domain;
-      o_replay_op.req.wdb_slot   = head_row.target.wdb_slot;
-      o_replay_op.req.order_slot = head_row.target.ticket.slot;
-      o_replay_op.ticket         = head_row.target.ticket;
-    end
-    for (int e = 0; e < MSHRS; e++) begin
-      replay_grant[e] = i_replay_issue && (offer_entry_r == mshr_idx_t'(e));
-    end
-  end
 
   // target service, one due target a cycle
   // The pick reserves response space, commits the ticket and updates the entry. Its command
@@ -864,21 +690,6 @@ module cht_mshr
       done_count[decision.req.is_write][decision.ticket.slot]);
   a_release_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(release_grant));
-  a_ar_no_hazard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_load |-> !hazard[ar_pick]);
-  a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(
-      o_m_arid
-  ) && $stable(
-      o_m_araddr
-  ));
-  a_fill_issue_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_issue |-> o_fill_valid);
-  a_replay_issue_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay_issue |-> o_replay_valid);
-  a_fill_no_hazard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_issue |-> !hazard[fill_offer_r]);
   a_take_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_ticket |-> decision.ticket.seq ==
@@ -908,11 +719,9 @@ module cht_mshr
         done_count[next_ticket[e].is_write][next_ticket[e].ticket.slot]));
   end
 
-  // the read rows against a copy of the targets kept in flops
+  // the served rows against a copy of the targets kept in flops
   mshr_target_t [MSHRS-1:0][TARGETS-1:0] shadow_r;
   mshr_target_t                          serve_expect_r;
-  line_addr_t                            ar_expect_r;
-  logic         [MSHRS-1:0]              head_written_r;
 
   always_ff @(posedge i_clk) begin
     if (target_write) begin
@@ -920,20 +729,6 @@ module cht_mshr
     end
     if (serve_pick_valid) begin
       serve_expect_r <= shadow_r[serve_pick][next_index[serve_pick]];
-    end
-    if (ar_load) begin
-      ar_expect_r <= line[ar_pick];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_written_r <= '0;
-    end else begin
-      head_written_r <= '0;
-      if (target_write && (write_index == '0)) begin
-        head_written_r[decision.entry] <= 1'b1;
-      end
     end
   end
 
@@ -947,19 +742,6 @@ module cht_mshr
   )) && (o_mcmd.req.is_write == $past(
       serve_ticket.is_write
   )));
-  a_replay_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_replay_valid && !o_replay_is_probe |->
-      (head_row.target == shadow_r[offer_entry_r][0]) && (head_row.line == line[offer_entry_r]) &&
-      !head_written_r[offer_entry_r]);
-  a_fill_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fill_valid |-> fill_line == line[fill_offer_r]);
-  a_ar_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_arvalid |-> ar_line == ar_expect_r);
-  a_replay_offer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_replay_issue |-> offer_valid_r && replay_request[offer_entry_r]);
 `endif
 
 endmodule
