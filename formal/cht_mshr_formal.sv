@@ -22,7 +22,8 @@ module cht_mshr_formal
     input logic       [       WB_BITS:0]           i_wb_free,
     input logic                                    i_epoch,
     input index_t     [           R-1:0]           i_set,
-    input tag_entry_t [           R-1:0][WAYS-1:0] i_tags,
+    input tag_meta_t  [           R-1:0][WAYS-1:0] i_meta,
+    input tag_entry_t [        WAYS-1:0]           i_row,
     input state_row_t [           R-1:0]           i_states,
     input logic       [           R-1:0][WAYS-1:0] i_hit,
     input logic                                    i_alloc,
@@ -30,7 +31,6 @@ module cht_mshr_formal
     input way_t                                    i_alloc_way,
     input logic                                    i_victim_valid,
     input logic                                    i_victim_dirty,
-    input tag_entry_t                              i_victim,
 
     // data path
     input logic                          i_m_arready,
@@ -85,6 +85,7 @@ module cht_mshr_formal
   dec_t                                    dec_nxt;
   logic                                    tag_we;
   tag_entry_t [      WAYS-1:0]             tag_row;
+  tag_entry_t                              tag_entry;
   logic                                    state_we;
   state_row_t                              state_row;
   logic                                    inc_valid;
@@ -218,7 +219,8 @@ module cht_mshr_formal
       .i_op          (decide_op_r),
       .i_epoch       (i_epoch),
       .i_set         (i_set),
-      .i_tags        (i_tags),
+      .i_meta        (i_meta),
+      .i_row         (i_row),
       .i_states      (i_states),
       .i_hit         (i_hit),
       .i_view        (view),
@@ -227,10 +229,10 @@ module cht_mshr_formal
       .i_alloc_way   (i_alloc_way),
       .i_victim_valid(i_victim_valid),
       .i_victim_dirty(i_victim_dirty),
-      .i_victim      (i_victim),
       .o_dec         (dec_nxt),
       .o_tag_we      (tag_we),
       .o_tag_row     (tag_row),
+      .o_tag_entry   (tag_entry),
       .o_state_we    (state_we),
       .o_state_row   (state_row),
       .o_inc_valid   (inc_valid),
