@@ -675,9 +675,7 @@ on a missing report or section, and on a line it cannot parse. ``syn/run_pnr.sh`
 otherwise lays out all six.
 
 Each run lays out a copy of ``rtl/`` and ``syn/`` under ``build/pnr/UNIT`` and records the commit it started from.
-``cht_mshr`` (about 98,000 cells) and ``cht_up_port`` (about 47,000 cells) have not been laid out. At their present size
-they exceed the memory and run time set aside for one layout, so their layouts wait for the area reductions of both
-units.
+``cht_mshr`` (45,656 cells in ``make synth``) is over the 40,000-cell budget of a unit and has not been laid out.
 
 Formal
 ------

@@ -73,28 +73,30 @@ Test                            Stimulus                                 Checks
 Figures
 ~~~~~~~
 
-The figures below were measured on the present RTL over every top-level test at the five builds, with the harness
-built with coverage (393 runs). The first columns leave out the runs of the ``cover_*`` tests. The MSHR file counts
-the points of each of its entries, so a branch counts as reached only in the entries that took it.
+The figures below come from ``make coverage`` after ``make test`` on this revision, over every top-level test at
+the five builds with the harness built with coverage. The MSHR file counts the points of each of its entries, so a
+branch counts as reached only in the entries that took it.
 
-=============== ================== ================== ================== ==================
-Unit            Lines, before      Branches, before   Lines              Branches
-=============== ================== ================== ================== ==================
-upstream port   87/87 (100%)       152/152 (100%)     87/87 (100%)       152/152 (100%)
-tag pipeline    81/81 (100%)       84/84 (100%)       81/81 (100%)       84/84 (100%)
-MSHR            547/562 (97.3%)    1818/2104 (86.4%)  562/562 (100%)     1997/2104 (94.9%)
-data path       54/55 (98.2%)      82/82 (100%)       54/55 (98.2%)      82/82 (100%)
-salt manager    26/27 (96.3%)      42/42 (100%)       26/27 (96.3%)      42/42 (100%)
-registers       39/41 (95.1%)      32/32 (100%)       39/41 (95.1%)      32/32 (100%)
-shared          38/41 (92.7%)      114/114 (100%)     38/41 (92.7%)      114/114 (100%)
-total           872/894 (97.5%)    2324/2610 (89.0%)  887/894 (99.2%)    2503/2610 (95.9%)
-=============== ================== ================== ================== ==================
+=============== ==================== ====================
+Unit            Lines                Branches
+=============== ==================== ====================
+upstream port   134/134 (100%)       257/258 (99.6%)
+tag pipeline    90/90 (100%)         102/102 (100%)
+MSHR            826/826 (100%)       2425/2526 (96.0%)
+data path       62/62 (100%)         88/88 (100%)
+salt manager    26/27 (96.3%)        42/42 (100%)
+registers       39/41 (95.1%)        32/32 (100%)
+shared          51/51 (100%)         152/154 (98.7%)
+total           1228/1231 (99.8%)    3098/3202 (96.8%)
+=============== ==================== ====================
+
+On the RTL before this revision, without the ``cover_*`` tests, the MSHR file reached 86.4% of its branches and the
+total 89.0%.
 
 Without the ``cover_*`` tests 13 of the 79 cover points were never hit: ``c_full_b_queue``, ``c_full_fill_buffer``,
 a reset in the five salt manager states other than IDLE and WALK, a REPLAY decision in DRAW, STEP, HOLD and DRAIN, and
 the two points below. With them every point is hit or excluded. The line points still missed are the default arms of
-four complete case statements and the bodies of two functions of ``cht_pkg`` (``slot_of``, whose calls Verilator
-inlines, and ``toeplitz``, which the RTL does not call). The MSHR branches still missed are mostly two events in most
+three complete case statements in the registers and the salt manager. The MSHR branches still missed are mostly two events in most
 entries: an entry still in PROBE when a walk ends, which needs a miss decided in the last cycles of the walk, and a
 writeback announced for the line of a live entry, which needs the walk to write back an old line while a miss of that
 line waits to probe the old salts.
@@ -115,8 +117,7 @@ Continuous integration
 join them once the harness builds of ``make test`` are done, because every top-level test waits for its build, and
 ``make coverage`` runs as soon as ``make test`` has finished. Each harness build is built once, with coverage
 (``COVERAGE=1``), so that the coverage report reads the runs of ``make test``. Every step runs even when another one
-fails, and CI fails when any step fails. ``make coverage`` misses its target on this revision, so CI fails on it until
-the target is met. Each step writes its log to ``build/ci/<step>.log``, and the run prints the logs in a fixed order
+fails, and CI fails when any step fails, ``make coverage`` among them. Each step writes its log to ``build/ci/<step>.log``, and the run prints the logs in a fixed order
 followed by the verdict, wall time and CPU time of every step.
 
 The steps share one pool of job slots, a named pipe (``build/ci/slots``) that holds one byte per free slot in the
@@ -245,45 +246,33 @@ listed by their source line, and copies in generate blocks count as one. ``CHT_G
 (unit and register on each line) that are set to 0 when reset is released. This finds the sources that the listed
 ones hide, and it is never used by ``make gls``. The report is written to ``build/gls/trace/report.txt``.
 
-The last run was made on the netlist of revision 6d1ef1f (before the register counts of ``cht_apb_regs`` were
-sampled), on a machine shared with other jobs.
+The last run was made on the netlist of this revision's 256 KiB build from ``make synth``, before ``cht_mshr`` was
+split into two files, on a machine shared with other jobs.
 
 ========= ====== ===============================================================================================
 Run       Result Details
 ========= ====== ===============================================================================================
-xcheck    fail   ``o_m_arvalid`` unknown from cycle 72, then ``o_s_rvalid``, ``o_m_rready``, ``o_m_awvalid``,
-                 ``o_s_bvalid`` and ``o_m_wvalid``; initialization ended at cycle 66
-smoke     pass   2,824 cycles, 157 R beats and 109 B responses compared, 2,823 cycles of known outputs, no error
-                 (2,099 s with the compilation)
+xcheck    pass   2,909 cycles, 168 R beats and 107 B responses compared, every control output known in the 2,907
+                 cycles after reset, initialization ended at cycle 66 (401 s)
+smoke     pass   2,889 cycles, 157 R beats and 113 B responses compared, no error (410 s)
 ========= ====== ===============================================================================================
 
-The trace follows every unknown control output back to cycle 2, with no request in flight. There the decide-stage
-registers of the tag pipeline, which are not reset, reach the registered decision ``o_dec``, the state of the MSHR
-entries and the command stage of the data path (``u_cmdq.ex_r``), which are all reset. A second trace that set every
-MSHR source to 0 when reset was released failed in the same way from the same registers, so resetting the MSHR payload
-alone will not clear the check. The APB registers and the salt manager are sources of none of the unknown outputs.
+On the netlist of the previous revision the X check failed. The trace found unknown values reaching the registered
+decision and the MSHR entry states at cycle 2 from the decide-stage registers of the tag pipeline and the payload
+registers of the MSHR file, which are not reset, and found MSHR entry states that stayed unknown through reset because
+synthesis had re-encoded them one-hot and merged the reset into their next-state logic. The MSHR file now masks its
+input payloads with their valid bits, resets the fields its status reads, and keeps its state registers in their
+binary encoding.
 
-=============== ========================================================== ============ ==============================
-Unit            Registers                                                  Reset in RTL First reached
-=============== ========================================================== ============ ==============================
-tag pipeline    ``decide_tags_r``, ``decide_states_r``, ``decide_hit_r``,  no           cycle 2, ``o_dec`` and MSHR
-                ``decide_set_r``, the decide-stage op                                   entry state
-MSHR            flops of the control block of ``cht_mshr_entry`` left      yes          cycle 2, entry state
-                unnamed by synthesis (27 entries), ``state_r`` (18
-                entries)
-MSHR            ``o_head_req``, ``o_head_ticket``, ``o_line``,             no           cycle 3, ``u_admit.o_in_use``
-                ``o_owner``, ``o_token_domain``, ``target_r`` of the                    and later
-                entries, ``cam_line_entry_r``
-data path       ``u_cmdq.queue_r``, ``u_rd.o_fill_done_entry``,            no           cycle 2 (``queue_r``), 73
-                ``u_wb_buf.o_line``, ``u_wb_buf.u_aw_order.mem_r``
-upstream port   read and write queue ``mem_r``, ``admit_id_r``, write      no           cycle 66 and later
-                queue ``o_id``
-=============== ========================================================== ============ ==============================
+MSHR file split
+---------------
 
-The MSHR entries' reset flops stay unknown through reset in the netlist. Synthesis merged their reset into the
-next-state logic, which takes unknown inputs during reset, while the RTL gives the reset priority. The sources reached
-at cycle 66 and later are reached through control that was already unknown, so they may not reach an output on their
-own.
+``rtl/cht_mshr.sv`` was split into ``cht_mshr`` and ``cht_mshr_offer`` (the AR, FILL and REPLAY offers) after the
+synthesis and gate-level runs above. ``formal/cht_mshr_split.tcl`` checks the split with Yosys against the unsplit
+file of commit 89fce47 at the default build: both designs are flattened with their assertions removed and their RAMs
+mapped to flops, the nets that moved under ``u_offer`` are matched by name, and ``equiv_make`` followed by
+``equiv_simple -seq 2`` proved all 43,594 equivalence cells (699 s). This shows that from equal states every output
+and every matched net stays equal. It is a one-time check and is not part of ``make formal``.
 
 Layout
 ------
