@@ -22,7 +22,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
-export MACRO_PLACE_HALO = 2 2
+# A halo of 2 um left channels between the data path's macros that the power grid could not
+# repair (PDN-0179), so the macros keep 6 um apart.
+export MACRO_PLACE_HALO = 6 6
 
 # Clock tree synthesis places dummy loads without regard to macros, and one that
 # lands on a macro at the die edge cannot be legalized, so none are inserted.
