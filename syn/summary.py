@@ -4,6 +4,8 @@ import sys
 
 TOP = "cht_llc"
 UNITS = ["cht_up_port", "cht_tag_pipe", "cht_mshr", "cht_data_path", "cht_salt_mgr", "cht_apb_regs"]
+INSTANCES = {"u_up": "cht_up_port", "u_tag": "cht_tag_pipe", "u_mshr": "cht_mshr", "u_dp": "cht_data_path",
+             "u_salt": "cht_salt_mgr", "u_regs": "cht_apb_regs"}
 MACRO = re.compile(r"fake(ram|regfile)")
 
 
@@ -101,15 +103,21 @@ def main():
             raise ReportError(f"yosys counts {total} cells and {macros} macros, openroad "
                               f"{buffer['cells_before']:.0f} and {buffer['macros']:.0f}")
 
-        units = {}
+        # Synthesis may flatten a unit's own logic into the top level and keep its submodules, which
+        # then hang below the top level. They are given to their unit by instance path.
+        units = {unit: 0 for unit in UNITS}
+        flattened = set(UNITS)
         for child, number in modules[TOP]["submodules"].items():
-            unit = child.split("$")[0]
-            if unit not in UNITS or number != 1 or unit in units:
+            module, _, path = child.partition("$")
+            parts = path.split(".")
+            unit = INSTANCES.get(parts[1]) if len(parts) > 1 and parts[0] == TOP else None
+            if unit is None or number != 1:
                 raise ReportError(f"unexpected child {child} of {TOP}")
-            units[unit] = count(modules, child)
-        missing = [unit for unit in UNITS if unit not in units]
-        if missing:
-            raise ReportError(f"units missing from the cell report: {', '.join(missing)}")
+            if module == unit and len(parts) == 2:
+                flattened.discard(unit)
+            units[unit] += count(modules, child)[0]
+        if args.limit and flattened:
+            raise ReportError(f"cannot count the cells of {', '.join(sorted(flattened))}, flattened into {TOP}")
     except ReportError as error:
         print(f"{args.build}: {error}")
         return 1
@@ -119,11 +127,13 @@ def main():
         print(f"{args.build:8} {step:10} {cells:>9,.0f} cells {macros:>4} macros  setup "
               f"{report['worst_slack']:>9.1f} ps  hold {report['worst_hold_slack']:>7.1f} ps  "
               f"tns {report['tns']:>12.1f} ps")
-    glue = total - sum(cells for cells, _ in units.values())
+    glue = total - sum(units.values())
     for unit in UNITS + ["top level"]:
-        cells = glue if unit == "top level" else units[unit][0]
+        cells = glue if unit == "top level" else units[unit]
         verdict = ""
-        if args.limit and unit != "top level" and cells > args.limit:
+        if unit in flattened:
+            verdict = "  in its submodules, its own logic is counted in the top level"
+        elif args.limit and unit != "top level" and cells > args.limit:
             verdict = f"  over the {args.limit:,} limit"
             status = 1
         print(f"{args.build:8} synthesis  {cells:>9,} cells in {unit}{verdict}")
