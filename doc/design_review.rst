@@ -77,7 +77,7 @@ First review
      - minor
      - Trials from a partly filled cache bias the priming count low.
      - Every trial starts from a reset cache with a large quota for the attacker.
-     - ``prprime``
+     - ``prprime_48``, ``prprime_64``, ``prprime_96``
 
 Second review
 -------------

@@ -131,8 +131,10 @@ slot. ``make test`` run on its own makes a pool of its own with ``JOBS`` slots.
 Within ``make test`` the five harness builds run first, in one make that takes its compile jobs from the pool. The
 unit benches, the hash check and the top-level tests follow, longest first by the times of the previous run
 (``build/test_times.txt``), and a test does not check its build again (``CHT_BUILT=1``). A clean clone has no
-previous run, so it starts the steps listed in ``dv/step_times.txt`` first, and ``prprime`` (about 700 s at the
-default build) is among them. The mutants start slowest first by the seconds in ``dv/mutants/results.tsv``.
+previous run, so it starts the steps listed in ``dv/step_times.txt`` first, and the three ``prprime_*`` tests are
+among them. Each runs the 1,000 trials of one prime size, 171 s to 281 s with coverage at the default build, where
+the single test they replace took 849 s and once reached the 900 s limit of a test under load. The mutants start
+slowest first by the seconds in ``dv/mutants/results.tsv``.
 
 The harness builds split every generated function longer than 2,000 statements (``--output-split-cfuncs``). The
 sequential blocks of the design otherwise become functions of 8,000 to 11,000 lines, which the compiler takes most of
@@ -200,7 +202,7 @@ mutants, 30 rows and control        about 5,900  wall times in ``results.tsv`` (
 total                               about 12,800
 =================================== ============ =====================================================
 
-On 8 cores this is about 1,600 s of work per core. ``prprime`` starts as soon as the builds are done and ends well
+On 8 cores this is about 1,600 s of work per core. The ``prprime_*`` tests start as soon as the builds are done and end well
 before the mutants, and the slowest mutant takes 320 s, so the run should take about 30 minutes. On 2 cores the same
 work takes about 6,400 s, so the run should take about 110 minutes. The mutant and bench figures are wall times of
 runs on a loaded machine and overstate their CPU time, so both estimates are high rather than low. The previous

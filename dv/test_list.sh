@@ -4,7 +4,7 @@ config=$1
 binary=build/tb_$config/Vtb
 "$binary" --list | tr -s ' \n' '\n' | sed '/^$/d' | while read -r name; do
   case $name in
-    prprime | perf_isolation*) [ "$config" = default ] && echo "$name" ;;
+    prprime_* | perf_isolation*) [ "$config" = default ] && echo "$name" ;;
     *) echo "$name" ;;
   esac
 done

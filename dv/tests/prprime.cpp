@@ -156,9 +156,9 @@ TrialResult run_trial(cht::Harness &h, cht::Requester &attacker, int n, uint64_t
   return result;
 }
 
-}  // namespace
-
-CHT_TEST(prprime) {
+// one prime size n, the k-th of the three, with the TRNG seeds the k-th block of trials would
+// take in a single run over all three sizes
+int run_prime_size(const cht::TestContext& ctx, int n, int k) {
   cht::HarnessOptions options;
   options.seed = ctx.seed;
   options.verbose = ctx.verbose;
@@ -170,37 +170,40 @@ CHT_TEST(prprime) {
   cht::Requester &attacker = h.add_requester(0, 255, ATTACKER_DOMAIN, h.cfg.mshrs);
   if (!h.backdoor.available()) return h.errors();
 
-  std::printf("prprime: m=%d r=%d, %d trials each%s\n", m, r, trials,
+  std::printf("prprime: m=%d r=%d n=%d, %d trials%s\n", m, r, n, trials,
               trials < PRIME_TRIALS ? " (reduced mode)" : "");
-  int failures = 0;
-  uint64_t trng_seed = ctx.seed * 1000003u;
-  for (int n : {48, 64, 96}) {
-    int primed = 0;
-    int ran = 0;
-    int model_mismatch = 0;
-    for (int trial = 0; trial < trials; ++trial) {
-      TrialResult result = run_trial(h, attacker, n, ++trng_seed);
-      if (!result.ran) break;
-      ++ran;
-      primed += result.primed;
-      if (result.valid != result.predicted) {
-        if (++model_mismatch <= 5) {
-          char text[160];
-          std::snprintf(text, sizeof text, "prprime n=%d trial %d: %d valid ways, the choice LFSR gives %d",
-                        n, trial, result.valid, result.predicted);
-          h.fail(text);
-        }
+  uint64_t trng_seed = ctx.seed * 1000003u + uint64_t(k) * uint64_t(trials);
+  int primed = 0;
+  int ran = 0;
+  int model_mismatch = 0;
+  for (int trial = 0; trial < trials; ++trial) {
+    TrialResult result = run_trial(h, attacker, n, ++trng_seed);
+    if (!result.ran) break;
+    ++ran;
+    primed += result.primed;
+    if (result.valid != result.predicted) {
+      if (++model_mismatch <= 5) {
+        char text[160];
+        std::snprintf(text, sizeof text, "prprime n=%d trial %d: %d valid ways, the choice LFSR gives %d", n,
+                      trial, result.valid, result.predicted);
+        h.fail(text);
       }
     }
-    const double expected = pr_prime(n, m, r);
-    const double measured = ran ? double(primed) / ran : 0.0;
-    const double bound = 3.0 * std::sqrt(expected * (1.0 - expected) / trials);
-    const bool pass = ran == trials && std::fabs(measured - expected) <= bound && model_mismatch == 0;
-    std::printf("prprime n=%-3d measured %.4f expected %.4f bound +-%.4f (%d of %d primed, %d LFSR "
-                "mismatches) %s\n",
-                n, measured, expected, bound, primed, ran, model_mismatch, pass ? "PASS" : "FAIL");
-    if (!pass) ++failures;
   }
-  if (failures && h.errors() == 0) h.fail("prprime: measured probability outside the bound");
-  return h.errors() + failures;
+  const double expected = pr_prime(n, m, r);
+  const double measured = ran ? double(primed) / ran : 0.0;
+  const double bound = 3.0 * std::sqrt(expected * (1.0 - expected) / trials);
+  const bool pass = ran == trials && std::fabs(measured - expected) <= bound && model_mismatch == 0;
+  std::printf("prprime n=%-3d measured %.4f expected %.4f bound +-%.4f (%d of %d primed, %d LFSR "
+              "mismatches) %s\n",
+              n, measured, expected, bound, primed, ran, model_mismatch, pass ? "PASS" : "FAIL");
+  if (!pass && h.errors() == 0) h.fail("prprime: measured probability outside the bound");
+  return h.errors() + (pass ? 0 : 1);
 }
+
+}  // namespace
+
+// one test per prime size, so the three run side by side
+CHT_TEST(prprime_48) { return run_prime_size(ctx, 48, 0); }
+CHT_TEST(prprime_64) { return run_prime_size(ctx, 64, 1); }
+CHT_TEST(prprime_96) { return run_prime_size(ctx, 96, 2); }
