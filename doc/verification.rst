@@ -138,75 +138,34 @@ slowest first by the seconds in ``dv/mutants/results.tsv``.
 
 The harness builds split every generated function longer than 2,000 statements (``--output-split-cfuncs``). The
 sequential blocks of the design otherwise become functions of 8,000 to 11,000 lines, which the compiler takes most of
-the build to optimize. The split changes neither the coverage counts nor the speed of a test within the accuracy of
-the measurement below.
+the build to optimize. The split brought the default build with coverage from 1,193 s to 368 s of CPU time, with no
+change in test speed or in the coverage file written.
 
 Times
 ~~~~~
 
-The times below were taken on the shared 8-core development machine with a load average mostly between 20 and 47
-(median 36), so wall times are several times those of an idle machine, and CPU times (``/usr/bin/time``, and the shell's
-``times`` in ``.ci/run``) are the better guide. "Before" is the previous ``.ci/run``, one step after another, run at
-``JOBS=4``. "After" is this ``.ci/run`` in a clean clone with an empty ``HOME`` at ``JOBS=4``. Runs that could not
-finish on the loaded machine were stopped.
+One ``.ci/run`` of this revision, in a clean clone with an empty ``HOME`` on the 8-core development machine, took
+2,263 s (38 minutes) and 12,711 s of CPU time. Other jobs (a layout on three cores and test runs) shared the machine,
+with a load average near 20, so an idle machine takes less. The run was made just before the priming probability test
+was split into ``prprime_48``, ``prprime_64`` and ``prprime_96``.
 
-=========== ==================================================== =====================================================
-Step        Before, wall and CPU                                 After, wall and CPU
-=========== ==================================================== =====================================================
-lint        85 s CPU with elab (earlier figure)                  160 s, 53 s CPU, pass
-elab                                                             106 s, 52 s CPU, pass
-test        stopped after 61 min in the harness builds           five builds passed in about 1,000 s each, then
-            (``COVERAGE=1``), ``COVERAGE=0`` not run             stopped after 7 min of steps
-coverage    not in CI                                            not reached
-formal      842 s, 243 s CPU, two proofs stopped at their 480 s  stopped, the first 4 of 10 passed
-            limit by the load
-mutants     stopped in the control runs to free the machine      stopped, 5 control runs passed
-=========== ==================================================== =====================================================
+=========== ====== ======== ========== =====================================================================
+Step        Result Wall (s) CPU (s)    Note
+=========== ====== ======== ========== =====================================================================
+lint        pass   41       64
+elab        pass   52       58
+test        fail   2,260    7,366      every test passed or was a listed known issue, except the single
+                                       ``prprime``, stopped at the 900 s limit of a test
+coverage    fail   0        0          stopped at once, no coverage data from the stopped ``prprime`` run
+formal      pass   612      418        12 runs
+mutants     pass   1,737    4,799      27 killed, M20 equivalent, M10 and M34 waived
+=========== ====== ======== ========== =====================================================================
 
-================================================ ============= ============
-Default harness build                            Wall          CPU
-================================================ ============= ============
-without coverage, ``JOBS=2``                     649 s         530 s
-with coverage, ``JOBS=2``                        1,795 s       1,193 s
-with coverage and the split, ``JOBS=4``          417 s         368 s
-================================================ ============= ============
-
-=================================== ===================== ===================== =====================
-Test at the default build           CPU without split     CPU with split        Scale
-=================================== ===================== ===================== =====================
-``random_stress``                   3.7 s                 3.2 s                 0.3
-``random``                          4.6 s                 3.8 s                 0.3
-``prprime``                         70.1 s                69.8 s                0.1
-=================================== ===================== ===================== =====================
-
-Both ``prprime`` runs wrote the same coverage file. In an earlier side by side run, stopped to change the order of
-the steps, the hash check passed in 88 s.
-
-Estimates
-~~~~~~~~~
-
-The whole run was not timed on an idle machine, so the 8-core and 2-core times are estimates. They add the CPU time of
-each step, divide the sum by the number of cores, because the pool keeps every core busy until the last jobs, and add
-the longest job that can start late.
-
-=================================== ============ =====================================================
-Step                                CPU time     Source
-=================================== ============ =====================================================
-lint and elab, five builds each     105 s        measured
-five harness builds with coverage   about 1,900  default build measured (368 s), others scaled
-unit benches and hash check         about 3,000  rough, from the bench times of the mutant table
-top-level tests, five builds        about 1,500  earlier figure (930 s) and ``prprime`` (about 700 s)
-coverage report                     26 s         earlier figure
-formal                              about 400    earlier figure (340 s) and the two proofs stopped here
-mutants, 30 rows and control        about 5,900  wall times in ``results.tsv`` (5,079 s), control 800 s
-total                               about 12,800
-=================================== ============ =====================================================
-
-On 8 cores this is about 1,600 s of work per core. The ``prprime_*`` tests start as soon as the builds are done and end well
-before the mutants, and the slowest mutant takes 320 s, so the run should take about 30 minutes. On 2 cores the same
-work takes about 6,400 s, so the run should take about 110 minutes. The mutant and bench figures are wall times of
-runs on a loaded machine and overstate their CPU time, so both estimates are high rather than low. The previous
-order, one step after another, took 1,679 s on 8 cores without coverage.
+The three tests that replace ``prprime`` took 171 s, 206 s and 281 s with coverage at the default build, where the
+single test took 849 s in an earlier run and 901 s in this one. ``make coverage`` passed on the data of an earlier
+``make test`` of the same RTL (``make coverage`` figures above). On 2 cores the same CPU time gives about 106
+minutes, to which the longest step adds its tail, so a 2-core run is expected to take a little under two hours. That
+figure is an estimate and was not measured.
 
 Gate-level simulation
 ---------------------
