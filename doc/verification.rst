@@ -144,28 +144,27 @@ change in test speed or in the coverage file written.
 Times
 ~~~~~
 
-One ``.ci/run`` of this revision, in a clean clone with an empty ``HOME`` on the 8-core development machine, took
-2,263 s (38 minutes) and 12,711 s of CPU time. Other jobs (a layout on three cores and test runs) shared the machine,
-with a load average near 20, so an idle machine takes less. The run was made just before the priming probability test
-was split into ``prprime_48``, ``prprime_64`` and ``prprime_96``.
+A ``.ci/run`` of this revision, in a clean clone with an empty ``HOME`` on the 8-core development machine, took
+1,674 s (28 minutes) and 12,287 s of CPU time, with every step passing. Other jobs shared the machine now and then.
 
 =========== ====== ======== ========== =====================================================================
 Step        Result Wall (s) CPU (s)    Note
 =========== ====== ======== ========== =====================================================================
-lint        pass   41       64
-elab        pass   52       58
-test        fail   2,260    7,366      every test passed or was a listed known issue, except the single
-                                       ``prprime``, stopped at the 900 s limit of a test
-coverage    fail   0        0          stopped at once, no coverage data from the stopped ``prprime`` run
-formal      pass   612      418        12 runs
-mutants     pass   1,737    4,799      27 killed, M20 equivalent, M10 and M34 waived
+lint        pass   27       66
+elab        pass   16       60
+test        pass   1,625    7,089      the listed known issues reported as KNOWN
+coverage    pass   46       45         lines 99.8%, branches 96.8%, no cover point missed
+formal      pass   533      392        12 runs
+mutants     pass   1,193    4,628      27 killed, M20 equivalent, M10 and M34 waived
 =========== ====== ======== ========== =====================================================================
 
+A run of the commit before, with the priming probability still one test (``prprime``), took 2,263 s on a busier
+machine and failed on that test, stopped at the 900 s limit of a test, and on coverage, which missed its data.
+
 The three tests that replace ``prprime`` took 171 s, 206 s and 281 s with coverage at the default build, where the
-single test took 849 s in an earlier run and 901 s in this one. ``make coverage`` passed on the data of an earlier
-``make test`` of the same RTL (``make coverage`` figures above). On 2 cores the same CPU time gives about 106
-minutes, to which the longest step adds its tail, so a 2-core run is expected to take a little under two hours. That
-figure is an estimate and was not measured.
+single test took 849 s and 901 s in the two runs before. On 2 cores the same CPU time gives about 102 minutes, to which
+the longest step adds its tail, so a 2-core run is expected to take a little under two hours. That figure is an
+estimate and was not measured.
 
 Gate-level simulation
 ---------------------
