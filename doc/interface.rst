@@ -84,6 +84,12 @@ two requests to one line, any IDs, domains or directions    performed in one ord
                                                             performed before it and none after
 =========================================================== ================================================
 
+Read data of different IDs can interleave on R beat by beat, as AXI4 allows, and masters must accept it. The beats of
+one read leave in order, and a read's first beat never leaves before the last beat of an earlier read of the same ID. A
+read response whose ID has no earlier response waiting in the R queue or partly sent goes ahead of the beats that wait
+there, so other IDs' responses do not hold back its first beat. Once RVALID or BVALID is high, it and the fields of its
+channel stay unchanged until the beat is taken.
+
 Request order is the order of the AR or AW handshakes, and the ID is the full 8-bit AxID. A read that follows the B
 response of a write to the same line returns that write's data. Two requests to one line from the same direction and ID
 are performed in arrival order. A read and a write to one line that are both outstanding may be performed in either
@@ -146,9 +152,10 @@ order rather than their weights.
 Timing
 ~~~~~~
 
-Outside a re-key, with the R channel ready and no older read of the same ID waiting, a read hit returns its first beat
-at most 9 cycles after the AR handshake (cycle 0). The present pipeline returns it after 8 cycles. The R channel can be
-100% busy with read hits.
+Outside a re-key, a read hit returns its first beat at most 9 cycles after the AR handshake (cycle 0) when RREADY is
+high from cycle 0 until that beat, no older read of the same ID is waiting, and admission does not hold the request back
+(see Flow control). Beats of other IDs on R or in the R queue do not delay it. The present pipeline returns it after 8
+cycles. The R channel can be 100% busy with read hits.
 
 Downstream port
 ---------------
