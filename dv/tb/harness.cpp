@@ -226,7 +226,6 @@ void Dram::pre_edge() {
   bool w = t->o_m_wvalid && w_ready_;
   bool r = r_sel_ >= 0 && t->o_m_rready;
   bool b = b_sel_ >= 0 && t->o_m_bready;
-  char buf[256];
 
   // read response beat
   if (r) {
@@ -256,26 +255,7 @@ void Dram::pre_edge() {
     uint64_t addr = t->o_m_araddr;
     uint8_t len = t->o_m_arlen, size = t->o_m_arsize, burst = t->o_m_arburst;
     for (auto* o : h_.observers_) o->on_dn_ar(id, addr, len, size, burst);
-    if (len != 1 || size != 5 || burst != BURST_INCR || (addr & 63) != 0) {
-      snprintf(buf, sizeof buf, "downstream AR id %u addr %012llx len %u size %u burst %u is not one whole line", id,
-               (unsigned long long)addr, len, size, burst);
-      h_.fail(buf);
-    }
-    if (id >= h_.cfg.mshrs) {
-      snprintf(buf, sizeof buf, "downstream ARID %u not below MSHRS %d", id, h_.cfg.mshrs);
-      h_.fail(buf);
-    }
-    for (auto& rd : reads_)
-      if (rd.id == id) {
-        snprintf(buf, sizeof buf, "downstream ARID %u reused while outstanding", id);
-        h_.fail(buf);
-      }
     uint64_t line = line_of(addr);
-    if (line_busy(line)) {
-      snprintf(buf, sizeof buf, "downstream AR of line %011llx while a read or write of it is outstanding",
-               (unsigned long long)line);
-      h_.fail(buf);
-    }
     Read rd;
     rd.id = id;
     rd.line = line;
@@ -296,21 +276,12 @@ void Dram::pre_edge() {
   }
 
   // write data beats (may lead the address)
-  auto take_beat = [&](Write& wr, const Beat& d, uint32_t strb, bool last) {
+  auto take_beat = [&](Write& wr, const Beat& d, uint32_t strb) {
     std::memcpy(&wr.data[size_t(wr.beats) * 32], d.data(), 32);
     if (strb != 0xFFFFFFFFu) wr.strb_ok = 0;
-    if (last != (wr.beats == 1)) {
-      snprintf(buf, sizeof buf, "downstream WLAST %d on beat %d of AWID %u", int(last), wr.beats, wr.id);
-      h_.fail(buf);
-    }
     wr.beats++;
   };
   auto complete_write = [&](Write& wr) {
-    if (!wr.strb_ok) {
-      snprintf(buf, sizeof buf, "downstream write of line %011llx with strobes not all set",
-               (unsigned long long)wr.line);
-      h_.fail(buf);
-    }
     auto e = write_err_.find(wr.line);
     if (e != write_err_.end()) {
       wr.resp = e->second;
@@ -330,7 +301,6 @@ void Dram::pre_edge() {
   if (w) {
     Beat d = get_beat(t->o_m_wdata);
     uint32_t strb = t->o_m_wstrb;
-    bool last = t->o_m_wlast;
     Write* target = nullptr;
     for (auto& wr : writes_)
       if (wr.beats < 2) {
@@ -338,14 +308,10 @@ void Dram::pre_edge() {
         break;
       }
     if (target) {
-      take_beat(*target, d, strb, last);
+      take_beat(*target, d, strb);
       if (target->beats == 2) complete_write(*target);
     } else {
-      early_w_.push_back({d, last});
-      if (strb != 0xFFFFFFFFu) {
-        snprintf(buf, sizeof buf, "downstream W beat ahead of its AW with strobes %08x", strb);
-        h_.fail(buf);
-      }
+      early_w_.push_back({d, strb});
       if (early_w_.size() > 64) h_.fail("downstream W beats run far ahead of AW");
     }
   }
@@ -356,32 +322,13 @@ void Dram::pre_edge() {
     uint64_t addr = t->o_m_awaddr;
     uint8_t len = t->o_m_awlen, size = t->o_m_awsize, burst = t->o_m_awburst;
     for (auto* o : h_.observers_) o->on_dn_aw(id, addr, len, size, burst);
-    if (len != 1 || size != 5 || burst != BURST_INCR || (addr & 63) != 0) {
-      snprintf(buf, sizeof buf, "downstream AW id %u addr %012llx len %u size %u burst %u is not one whole line", id,
-               (unsigned long long)addr, len, size, burst);
-      h_.fail(buf);
-    }
-    if (id >= 8) {
-      snprintf(buf, sizeof buf, "downstream AWID %u not below 8", id);
-      h_.fail(buf);
-    }
-    for (auto& wr : writes_)
-      if (wr.id == id) {
-        snprintf(buf, sizeof buf, "downstream AWID %u reused while outstanding", id);
-        h_.fail(buf);
-      }
     uint64_t line = line_of(addr);
-    if (line_busy(line)) {
-      snprintf(buf, sizeof buf, "downstream AW of line %011llx while a read or write of it is outstanding",
-               (unsigned long long)line);
-      h_.fail(buf);
-    }
     Write wr;
     wr.id = id;
     wr.line = line;
     wr.have_aw = true;
     while (!early_w_.empty() && wr.beats < 2) {
-      take_beat(wr, early_w_.front().first, 0xFFFFFFFFu, early_w_.front().second);
+      take_beat(wr, early_w_.front().first, early_w_.front().second);
       early_w_.pop_front();
     }
     writes_.push_back(wr);
@@ -656,7 +603,13 @@ std::vector<WayInfo> Backdoor::ways(int bank, int set) {
 // harness
 
 Harness::Harness(const HarnessOptions& o)
-    : cfg(Config::from_build()), opt(o), rng(o.seed), dram(*this), trng(*this), backdoor(*this) {
+    : cfg(Config::from_build()),
+      opt(o),
+      rng(o.seed),
+      dram(*this),
+      trng(*this),
+      backdoor(*this),
+      protocol(cfg.mshrs, [this](const std::string& msg) { fail(msg); }) {
   ctx_ = new VerilatedContext;
   ctx_->fatalOnError(false);
   // state that reset does not clear starts random
@@ -727,6 +680,7 @@ void Harness::reset(int cycles) {
   dram.reset();
   trng.reset();
   apb_busy_ = false;
+  protocol.reset();
   for (auto* o : observers_) o->on_reset();
   Vcht_llc* t = top_;
   for (int i = 0; i < cycles; i++) {
@@ -746,6 +700,8 @@ void Harness::reset(int cycles) {
     t->i_apb_penable = 0;
     t->i_clk = 0;
     t->eval();
+    sample_ports(false);
+    protocol.sample(cycle_, port_sample_);
     if (i > 0) {
       // one edge in reset has passed: every ready and valid output is low
       bool any = t->o_s_awready || t->o_s_wready || t->o_s_arready || t->o_s_bvalid || t->o_s_rvalid ||
@@ -918,6 +874,8 @@ void Harness::sample_and_edge() {
   bool issued = false;
   IssueEvent issue;
   if (issue_sampled_) issued = read_issue(issue);
+  sample_ports(true);
+  protocol.sample(now, port_sample_);
   dram.pre_edge();
 
   // edge
@@ -970,11 +928,9 @@ void Harness::sample_and_edge() {
   // read data
   if (r_hs) {
     r_beats_++;
+    // a beat on an ID with nothing outstanding is reported by the protocol monitor
     auto& q = rd_by_id_[rid];
-    if (q.empty()) {
-      snprintf(buf, sizeof buf, "R beat with RID %02x and no read outstanding on that ID", rid);
-      fail(buf);
-    } else {
+    if (!q.empty()) {
       Inflight& f = q.front();
       auto x = f.txn;
       if (f.beats_seen == 0) x->first_cycle = now;
@@ -1000,18 +956,8 @@ void Harness::sample_and_edge() {
   // write responses
   if (b_hs) {
     auto& q = wr_by_id_[bid];
-    if (q.empty()) {
-      snprintf(buf, sizeof buf, "B with BID %02x and no write outstanding on that ID", bid);
-      fail(buf);
-    } else {
+    if (!q.empty()) {
       auto x = q.front().txn;
-      bool data_sent = true;
-      for (auto& wb : w_q_)
-        if (wb.first == x) data_sent = false;
-      if (!data_sent) {
-        snprintf(buf, sizeof buf, "BID %02x serial %llu: B before the last W beat", bid, (unsigned long long)x->serial);
-        fail(buf);
-      }
       x->first_cycle = x->done_cycle = now;
       x->resp.push_back(bresp);
       q.pop_front();
@@ -1030,7 +976,6 @@ void Harness::sample_and_edge() {
     apb_complete_ = true;
     for (auto* o : observers_) o->on_apb(apb_addr_, apb_write_, apb_wdata_, prdata, pslverr);
   }
-  if (apb_busy_ && t->i_apb_psel && t->i_apb_penable && !apb_done) fail("APB PREADY low in an access phase");
   if (apb_busy_ && t->i_apb_psel && !t->i_apb_penable) apb_phase_access_ = true;
 
   for (auto* o : observers_) o->on_cycle();
@@ -1051,6 +996,63 @@ void Harness::sample_and_edge() {
     fail("watchdog: cycle limit reached");
     throw std::runtime_error("watchdog");
   }
+}
+
+void Harness::sample_ports(bool rst_n) {
+  Vcht_llc* t = top_;
+  PortSample& p = port_sample_;
+  p.rst_n = rst_n;
+  p.s_arvalid = t->i_s_arvalid;
+  p.s_arready = t->o_s_arready;
+  p.s_arid = t->i_s_arid;
+  p.s_arlen = t->i_s_arlen;
+  p.s_awvalid = t->i_s_awvalid;
+  p.s_awready = t->o_s_awready;
+  p.s_awid = t->i_s_awid;
+  p.s_awlen = t->i_s_awlen;
+  p.s_wvalid = t->i_s_wvalid;
+  p.s_wready = t->o_s_wready;
+  p.s_rvalid = t->o_s_rvalid;
+  p.s_rready = t->i_s_rready;
+  p.s_rid = t->o_s_rid;
+  p.s_rresp = t->o_s_rresp;
+  p.s_rlast = t->o_s_rlast;
+  p.s_rdata = get_beat(t->o_s_rdata);
+  p.s_bvalid = t->o_s_bvalid;
+  p.s_bready = t->i_s_bready;
+  p.s_bid = t->o_s_bid;
+  p.s_bresp = t->o_s_bresp;
+  p.m_arvalid = t->o_m_arvalid;
+  p.m_arready = t->i_m_arready;
+  p.m_arid = t->o_m_arid;
+  p.m_araddr = t->o_m_araddr;
+  p.m_arlen = t->o_m_arlen;
+  p.m_arsize = t->o_m_arsize;
+  p.m_arburst = t->o_m_arburst;
+  p.m_awvalid = t->o_m_awvalid;
+  p.m_awready = t->i_m_awready;
+  p.m_awid = t->o_m_awid;
+  p.m_awaddr = t->o_m_awaddr;
+  p.m_awlen = t->o_m_awlen;
+  p.m_awsize = t->o_m_awsize;
+  p.m_awburst = t->o_m_awburst;
+  p.m_wvalid = t->o_m_wvalid;
+  p.m_wready = t->i_m_wready;
+  p.m_wdata = get_beat(t->o_m_wdata);
+  p.m_wstrb = t->o_m_wstrb;
+  p.m_wlast = t->o_m_wlast;
+  p.m_rvalid = t->i_m_rvalid;
+  p.m_rready = t->o_m_rready;
+  p.m_rid = t->i_m_rid;
+  p.m_rlast = t->i_m_rlast;
+  p.m_bvalid = t->i_m_bvalid;
+  p.m_bready = t->o_m_bready;
+  p.m_bid = t->i_m_bid;
+  p.psel = t->i_apb_psel;
+  p.penable = t->i_apb_penable;
+  p.pready = t->o_apb_pready;
+  p.pslverr = t->o_apb_pslverr;
+  p.prdata = t->o_apb_prdata;
 }
 
 void Harness::tick(int n) {

@@ -20,12 +20,13 @@
 //              queues in rotating order: the requester served first moves on by one every
 //              cycle, so no requester is always first or always last.
 //   Dram       downstream AXI slave: flat memory, random latency, out-of-order responses
-//              across IDs, optional read beat interleaving, ready/valid throttles, error
-//              injection, and protocol checks of every downstream transaction.
+//              across IDs, optional read beat interleaving, ready/valid throttles and error
+//              injection.
 //   Trng       seeded word source with random valid gaps; every word handed out is logged.
 //   Apb        APB3 driver, blocking read and write returning PSLVERR.
 //   Backdoor   reads tag and state rows of the behavioral RAMs (u_tag.g_bank[i].u_*_ram.mem) and
 //              data array rows (u_dp.u_data_ram.mem) through Verilator's public scope table.
+//   protocol   ProtocolMonitor (protocol.h): the channel rules of every port, sampled each cycle.
 //   on_issue   reports every request that issues into the tag pipeline (new_valid, new_req and
 //              new_issue of TOP.cht_llc, read through the same scope table) and matches it to
 //              its upstream transaction, which gets its admit_cycle.
@@ -49,6 +50,8 @@
 #include <set>
 #include <string>
 #include <vector>
+
+#include "protocol.h"
 
 class Vcht_llc;
 class VerilatedContext;
@@ -227,7 +230,7 @@ class Dram {
   std::map<uint64_t, Line> mem_;
   std::vector<Read> reads_;
   std::deque<Write> writes_;  // AW order
-  std::deque<std::pair<Beat, bool>> early_w_;  // W beats ahead of their AW (data, last)
+  std::deque<std::pair<Beat, uint32_t>> early_w_;  // W beats ahead of their AW (data, strobes)
   std::map<uint64_t, std::pair<uint8_t, int>> read_err_;
   std::map<uint64_t, uint8_t> write_err_;
   std::map<uint64_t, int> read_lat_, write_lat_;
@@ -398,6 +401,7 @@ class Harness {
   Dram dram;
   Trng trng;
   Backdoor backdoor;
+  ProtocolMonitor protocol;  // channel rules of every port, on in every test
 
   // APB (blocking; traffic keeps running). Return PSLVERR.
   bool apb_read(uint32_t addr, uint32_t& data);
@@ -444,6 +448,8 @@ class Harness {
   };
   void enqueue(Requester& r, std::shared_ptr<Txn> t);
   void sample_and_edge();
+  void sample_ports(bool rst_n);
+  PortSample port_sample_;
   void drive_upstream();
   void complete(std::shared_ptr<Txn> t);
   void drop_all();
