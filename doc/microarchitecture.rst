@@ -34,8 +34,8 @@ Module            Contents
 cht_up_port       AXI4 slave, burst checks, ingress queues per domain, order tables per direction, write data
                   buffer, admission, R and B queues with space reservation, same-ID guard across domains
 cht_tag_pipe      op arbiter, hash stage, R tag banks and R state banks, bypass, decision register, init sweep;
-                  contains cht_tag_arb, cht_tag_compare, cht_tag_decide, cht_tag_lfsr, cht_dom_alloc and R
-                  instances of cht_hash
+                  contains cht_tag_arb, cht_tag_compare, cht_tag_prep (early decision, contains cht_dom_alloc),
+                  cht_tag_decide, cht_tag_lfsr and R instances of cht_hash
 cht_dom_alloc     victim choice at FILL (way masks, occupancy caps, own-line eviction, masked tree-PLRU) and the
                   occupancy counters
 cht_hash          one Toeplitz hasher, one AND level and a XOR tree
@@ -166,16 +166,19 @@ Stages
 Cycle   Stage     Work
 ======= ========= ==============================================================================================
 0       --        AR or AW and W handshakes, request written into its ingress queue
-1       issue     admission picks a domain, the arbiter grants one op, op into ``hash_op_r``
-2       hash      R Toeplitz hashers compute the candidate sets under the salts of the epoch searched (the
+1       issue     admission picks a domain, the arbiter grants one op, grants and offered requests
+                  registered
+2       hash      op formed from the granted request, R Toeplitz hashers compute the candidate sets under the salts of the epoch searched (the
                   previous one for PROBE_OLD), registered into ``read_set_r``; reservations and issue of cycle 1
                   reach the credit counts
 3       read      tag and state banks read at ``read_set_r``
-4       compare   RAM outputs with bypass, R x WAYS compare, MSHR line and WAIT CAM; hit vector, tags as read,
-                  corrected epochs, owners and state rows, CAM results and the same-line flag registered
-5       decide    rows and hit vector corrected for the decision one ahead, MSHR view checked again, decision
-                  ``decision_nxt``; MSHR entries, order tickets, the choice LFSR and the occupancy change update
-                  at the end of this cycle, and the decision is registered in ``decision_r``
+4       compare   RAM outputs with bypass, R x WAYS compare, MSHR line and WAIT CAM; rows and hit vector
+                  corrected for the decision one ahead, hit position, allocation, walk and probe results; the
+                  early decision, the row to write, the occupancy change and the CAM results registered; the
+                  choice LFSR advances for a FILL
+5       decide    early decision combined with the MSHR view into ``decision_nxt``; MSHR entries, order
+                  tickets and the occupancy change update at the end of this cycle, and the decision is
+                  registered in ``decision_r``
 6       act       ``decision_r`` (port ``o_dec``) drives the tag and state writes, token and space returns; occupancy
                   counters updated; the data macros are addressed from the array command registers, which were
                   loaded at the same edge as ``decision_r``
@@ -234,6 +237,28 @@ No op issues while ``i_hold`` is set. No op issues in the cycle three after a FI
 in that op's read cycle and the tag banks have one port. A miss costs three issue slots (its lookup, its FILL and that
 bubble), four during a re-key walk (one more for PROBE_OLD).
 
+A FILL never issues in the cycle after a NEW. The FILL allocates in its compare stage, while the NEW is decided, and
+whether a NEW hit writes its row (PLRU and dirty bits) depends on the MSHR view of that cycle. The slot is given to a
+WALK or left empty, and no NEW may take it, so the FILL issues in the next slot.
+
+A grant is given in the cycle of the request and takes it in that cycle, because a NEW must not lose a cycle on the
+read hit path. Each requester may assume the following:
+
+=================== ================================================================================================
+Port                Rule
+=================== ================================================================================================
+``o_new_issue``     asserted only with ``i_new_valid``
+``o_fill_issue``    asserted only with ``i_fill_valid``, never in the cycle after ``o_new_issue``
+``o_replay_issue``  asserted only with ``i_replay_valid``
+``o_walk_issue``    asserted only with ``i_walk_valid``, at the latest after ``WALK_STARVE_SLOTS`` other grants
+=================== ================================================================================================
+
+The offered requests are registered every cycle and the op is formed behind the grant registers, so a grant drives
+its port and a few registers and no payload mux. A grant still depends on the four valids, the request directions,
+the probe flag and the credit counts of the same cycle. Each of these arrives at half the period under the unit
+budget, where the grant is due, so the grant ports miss that budget by the depth of the arbiter. Meeting it needs
+every requester to present its valid and direction a cycle ahead, which the requesters do not do yet.
+
 Bypass
 ~~~~~~
 
@@ -243,11 +268,12 @@ so no op waits for a tag, valid, dirty or PLRU change of another, and a stream o
 ============= ================================= ===================================================================
 Op ahead by   Its write                         Seen by
 ============= ================================= ===================================================================
-1 cycle       decided in this op's compare      decide stage: the registered state row of the bank and set that
-              cycle, written in its decide      ``decision_r`` writes is replaced by the written row, the way a
-              cycle                             FILL installs is patched, hit bits are masked with the corrected
-                                                valid bits, and the way a FILL installs hits when the FILL's line
-                                                equals this op's line (compared at stage 4)
+1 cycle       decided in this op's compare      compare stage, for the early decision: the row written by the op
+              cycle, written in its decide      ahead replaces the bank's state row when bank and set match, the
+              cycle                             way a FILL installs is patched, hit bits are masked with the
+                                                corrected valid bits, and the way a FILL installs hits when the
+                                                FILL's line equals this op's line; decide stage, for this op's own
+                                                write: the registered state row is replaced by the written row
 2 cycles      written in this op's compare      compare stage: the ``decision_r`` state row replaces the RAM
               cycle                             output, and the way a FILL installs is patched
 3 cycles      written in this op's read cycle   state rows: compare stage takes the row written one cycle earlier,
@@ -258,23 +284,30 @@ Op ahead by   Its write                         Seen by
 
 A FILL changes one entry of a tag row, so tag rows are never bypassed whole. A patched way takes the epoch and owner
 of the installed entry (``tag_entry_r``), and in the compare stage its hit comes from one extra comparison with that
-entry instead of the RAM output. The tags go to the decide stage as read, together with the patch of the op two ahead
-(bank match, way and tag). The decide stage needs full tags of one row only, that of the bank a FILL allocates in or a
-WALK cleans. That row is selected after the allocation, both patches are applied to it, and it supplies the tag row a
-FILL writes and the victim of a FILL or WALK.
+entry instead of the RAM output. Full tags are needed for one row only, that of the bank a FILL allocates in or a WALK
+cleans. That row is selected after the allocation, the patches of the ops one and two ahead are applied to it, and it
+supplies the tag row a FILL writes and the victim of a FILL or WALK.
 
-The decide stage starts from registers. Its match with the op one ahead is registered from ``decision_nxt`` at the
-end of the compare stage, and the epoch, the way masks and the occupancy caps are used a cycle after their source
-registers. The epoch changes only while the pipeline is empty, and an op granted in that cycle hashes a cycle later
-with the new value. A new mask or cap applies from the second cycle after its APB write. The victim tag leaves on ``o_dec_nxt``
-because the data path registers the victim's salt and tag from it to restore the address at the decision register's
-edge. That path from the row selection through the port is the unit's worst output path.
+The op one ahead is decided in the same cycle as this op's early decision. Its written rows do not depend on the MSHR
+view, only the write enable of a NEW hit does (a NEW that waits writes nothing), so the compare stage folds in every
+write of the op ahead except that of a NEW. That write changes only PLRU and dirty bits, which matter to the allocation
+alone, and the arbiter keeps a FILL from following a NEW. The decide stage's own row for the state write still takes the
+exact write of the op ahead, through a match registered from ``decision_nxt``.
+
+The epoch, the way masks and the occupancy caps are used a cycle after their source registers. The epoch changes only
+while the pipeline is empty, and an op granted in that cycle hashes a cycle later with the new value. A new mask or cap
+applies from the second cycle after its APB write. The occupancy counters lag the allocation by two ops, and the cap
+check adds the changes of both ops back. The victim tag leaves on ``o_dec_nxt`` because the data path registers the
+victim's salt and tag from it to restore the address at the decision register's edge.
 
 Decisions
 ~~~~~~~~~
 
-The decide stage forms ``decision_nxt`` from the corrected hit vector, the MSHR view (``mshr_view_t``) and the op. A way
-hits when it is valid, its tag matches and its epoch bit equals the epoch searched. At most one way hits.
+The compare stage forms an early decision from the corrected hit vector and the op, with every field that does not
+depend on the MSHR view (hit position, set, allocation, victim, walk and probe results). The decide stage takes it
+from a register and chooses only the kind, entry, ticket, target and wait fields of a NEW or REPLAY from the MSHR view
+(``mshr_view_t``), so ``decision_nxt`` is a shallow mux behind registers and the view. A way hits when it is valid,
+its tag matches and its epoch bit equals the epoch searched. At most one way hits.
 
 =============== ====================================================== =============================================
 Op              Condition                                              Decision

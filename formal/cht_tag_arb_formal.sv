@@ -8,13 +8,10 @@ module cht_tag_arb_formal
     input logic                              i_new_valid,
     input req_t                              i_new_req,
     input logic                              i_fill_valid,
-    input mshr_op_t                          i_fill_op,
     input logic                              i_replay_valid,
     input mshr_op_t                          i_replay_op,
     input logic                              i_replay_is_probe,
     input logic                              i_walk_valid,
-    input bank_t                             i_walk_bank,
-    input index_t                            i_walk_set,
     input logic     [$clog2(RQ_LINES+1)-1:0] i_r_free,
     input logic     [$clog2(BQ_DEPTH+1)-1:0] i_b_free,
     input logic     [$clog2(DQ_DEPTH+1)-1:0] i_dq_free,
@@ -27,7 +24,6 @@ module cht_tag_arb_formal
   logic replay_issue;
   logic walk_issue;
   logic grant;
-  op_t  op;
   logic issue;
   logic rsv_r;
   logic rsv_b;
@@ -50,22 +46,18 @@ module cht_tag_arb_formal
       .i_new_req        (i_new_req),
       .o_new_issue      (new_issue),
       .i_fill_valid     (i_fill_valid),
-      .i_fill_op        (i_fill_op),
       .o_fill_issue     (fill_issue),
       .i_replay_valid   (i_replay_valid),
       .i_replay_op      (i_replay_op),
       .i_replay_is_probe(i_replay_is_probe),
       .o_replay_issue   (replay_issue),
       .i_walk_valid     (i_walk_valid),
-      .i_walk_bank      (i_walk_bank),
-      .i_walk_set       (i_walk_set),
       .o_walk_issue     (walk_issue),
       .i_r_free         (i_r_free),
       .i_b_free         (i_b_free),
       .i_dq_free        (i_dq_free),
       .i_wb_free        (i_wb_free),
       .o_grant          (grant),
-      .o_op             (op),
       .o_issue          (issue),
       .o_rsv_r          (rsv_r),
       .o_rsv_b          (rsv_b),

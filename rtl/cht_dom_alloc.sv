@@ -23,29 +23,35 @@ module cht_dom_alloc
 );
 
   localparam int unsigned SUM_BITS = OCC_BITS + 1;
-  localparam int unsigned DELTA_BITS = WAY_BITS + 2;
+  localparam int unsigned DELTA_BITS = WAY_BITS + 3;
 
   logic [DOMAINS-1:0][OCC_BITS-1:0] occ_r;
   logic [DOMAINS-1:0][OCC_BITS-1:0] occ_nxt;
+  logic [DOMAINS-1:0]               inc_hot;
   logic [DOMAINS-1:0]               inc_r;
   logic [DOMAINS-1:0][  WAY_BITS:0] dec_r;
 
-  // pending change of the op one stage ahead
-  // The counters change a cycle after the compare stage to keep the count and the add off the
-  // tag compare path. The cap check below adds this pending change back.
+  // pending changes of the two ops ahead
+  // The allocation is made in the compare stage. The op one ahead hands in its change from the
+  // decide stage, and the change of the op two ahead sits in these registers, so the counters
+  // lag the allocation by two ops and the cap check below adds both changes back.
+  always_comb begin
+    for (int d = 0; d < DOMAINS; d++) begin
+      inc_hot[d] = i_inc_valid && (i_inc_owner == owner_t'(d));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inc_r <= '0;
       dec_r <= '0;
     end else begin
-      for (int d = 0; d < DOMAINS; d++) begin
-        inc_r[d] <= i_inc_valid && (i_inc_owner == owner_t'(d));
-      end
+      inc_r <= inc_hot;
       dec_r <= i_dec_count;
     end
   end
 
-  // occupancy counters, one cycle behind the compare stage
+  // occupancy counters
   always_comb begin
     for (int d = 0; d < DOMAINS; d++) begin
       occ_nxt[d] = occ_r[d] + OCC_BITS'(inc_r[d]) - OCC_BITS'(dec_r[d]);
@@ -62,8 +68,8 @@ module cht_dom_alloc
 
   assign o_occupancy = occ_r;
 
-  // cap check with the pending change, the wide difference taken from registers only
-  // The pending change lies between -WAYS and +1, so a headroom outside that range decides
+  // cap check with the pending changes, the wide difference taken from registers only
+  // The pending change lies between -2 * WAYS and +2, so a headroom outside that range decides
   // alone and otherwise only its low bits are compared with the change.
   logic signed [    OCC_BITS:0] headroom    [DOMAINS];
   logic signed [DELTA_BITS-1:0] delta       [DOMAINS];
@@ -74,9 +80,10 @@ module cht_dom_alloc
   always_comb begin
     for (int d = 0; d < DOMAINS; d++) begin
       headroom[d] = signed'({1'b0, i_occ_cap[d]}) - signed'({1'b0, occ_r[d]});
-      delta[d] = signed'(DELTA_BITS'(inc_r[d])) - signed'(DELTA_BITS'(dec_r[d]));
-      room_left[d] = headroom[d] > (OCC_BITS + 1)'(signed'(1));
-      over_cap[d] = headroom[d] <= -(OCC_BITS + 1)'(signed'(WAYS));
+      delta[d] = signed'(DELTA_BITS'(inc_r[d])) - signed'(DELTA_BITS'(dec_r[d])) +
+          signed'(DELTA_BITS'(inc_hot[d])) - signed'(DELTA_BITS'(i_dec_count[d]));
+      room_left[d] = headroom[d] > (OCC_BITS + 1)'(signed'(2));
+      over_cap[d] = headroom[d] <= -(OCC_BITS + 1)'(signed'(2 * WAYS));
       cap_reached[d] = over_cap[d] ||
           (!room_left[d] && delta[d] >= signed'(headroom[d][DELTA_BITS-1:0]));
     end
@@ -172,10 +179,12 @@ module cht_dom_alloc
 
 `ifndef SYNTHESIS
   logic [DOMAINS-1:0][SUM_BITS-1:0] occ_wide;
+  logic [DOMAINS-1:0][SUM_BITS-1:0] pending_wide;
 
   always_comb begin
     for (int d = 0; d < DOMAINS; d++) begin
       occ_wide[d] = SUM_BITS'(occ_r[d]) + SUM_BITS'(inc_r[d]);
+      pending_wide[d] = occ_wide[d] - SUM_BITS'(dec_r[d]) + SUM_BITS'(inc_hot[d]);
     end
   end
 
@@ -185,9 +194,12 @@ module cht_dom_alloc
   for (genvar d = 0; d < DOMAINS; d++) begin : g_check
     a_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_wide[d] >= SUM_BITS'(dec_r[d]));
+    a_no_pending_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pending_wide[d] >= SUM_BITS'(i_dec_count[d]));
     a_cap_sees_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cap_reached[d] == (occ_wide[d] - SUM_BITS'(dec_r[d]) >= SUM_BITS'(i_occ_cap[d])));
+      cap_reached[d] == (pending_wide[d] - SUM_BITS'(i_dec_count[d]) >= SUM_BITS'(i_occ_cap[d])));
     a_within_lines :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r[d] <= OCC_BITS'(LINES));
   end

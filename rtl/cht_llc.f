@@ -18,6 +18,7 @@ rtl/cht_tag_arb.sv
 rtl/cht_tag_compare.sv
 rtl/cht_tag_decide.sv
 rtl/cht_dom_alloc.sv
+rtl/cht_tag_prep.sv
 rtl/cht_tag_pipe.sv
 rtl/cht_order_tickets.sv
 rtl/cht_mshr_pick.sv

@@ -10,28 +10,26 @@ module cht_tag_arb
     input  logic                        i_enable,
     input  logic                        i_bubble,
     input  logic                        i_new_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  req_t                        i_new_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                        o_new_issue,
     input  logic                        i_fill_valid,
-    input  mshr_op_t                    i_fill_op,
     output logic                        o_fill_issue,
     input  logic                        i_replay_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // fill_dirty is carried by fill ops only
+    // only the direction of a request is checked here
     input  mshr_op_t                    i_replay_op,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        i_replay_is_probe,
     output logic                        o_replay_issue,
     input  logic                        i_walk_valid,
-    input  bank_t                       i_walk_bank,
-    input  index_t                      i_walk_set,
     output logic                        o_walk_issue,
     input  logic     [ R_FREE_BITS-1:0] i_r_free,
     input  logic     [ B_FREE_BITS-1:0] i_b_free,
     input  logic     [DQ_FREE_BITS-1:0] i_dq_free,
     input  logic     [       WB_BITS:0] i_wb_free,
     output logic                        o_grant,
-    output op_t                         o_op,
     output logic                        o_issue,
     output logic                        o_rsv_r,
     output logic                        o_rsv_b,
@@ -58,6 +56,8 @@ module cht_tag_arb
   logic                   rsv_r_r;
   logic                   rsv_b_r;
   logic                   rsv_wb_r;
+  logic                   new_r;
+  logic                   fill_held;
 
   // reservations
   // The credit counts take the reservations a cycle late, so each check also covers the one
@@ -71,6 +71,11 @@ module cht_tag_arb
   assign walk_ok = i_walk_valid && (i_wb_free > (WB_BITS + 1)'(rsv_wb_r));
   assign walk_starved = (starve_r == STARVE_BITS'(WALK_STARVE_SLOTS));
 
+  // The early decision of a fill cannot see the state write of a new op decided in the same
+  // cycle, so a fill never follows a new op directly. The slot is left to a walk or empty rather
+  // than given to another new op, so the fill goes next.
+  assign fill_held = fill_ok && new_r;
+
   // priority
   always_comb begin
     o_new_issue    = 1'b0;
@@ -80,6 +85,8 @@ module cht_tag_arb
     if (slot_open) begin
       if (walk_ok && walk_starved) begin
         o_walk_issue = 1'b1;
+      end else if (fill_held) begin
+        o_walk_issue = walk_ok;
       end else if (fill_ok) begin
         o_fill_issue = 1'b1;
       end else if (replay_ok) begin
@@ -93,30 +100,6 @@ module cht_tag_arb
   end
 
   assign o_grant = o_new_issue || o_fill_issue || o_replay_issue || o_walk_issue;
-
-  // issued op
-  always_comb begin
-    o_op = '0;
-    if (o_fill_issue) begin
-      o_op.op         = OP_FILL;
-      o_op.req        = i_fill_op.req;
-      o_op.entry      = i_fill_op.entry;
-      o_op.ticket     = i_fill_op.ticket;
-      o_op.fill_dirty = i_fill_op.fill_dirty;
-    end else if (o_replay_issue) begin
-      o_op.op     = i_replay_is_probe ? OP_PROBE_OLD : OP_REPLAY;
-      o_op.req    = i_replay_op.req;
-      o_op.entry  = i_replay_op.entry;
-      o_op.ticket = i_replay_op.ticket;
-    end else if (o_new_issue) begin
-      o_op.op  = OP_NEW;
-      o_op.req = i_new_req;
-    end else if (o_walk_issue) begin
-      o_op.op        = OP_WALK;
-      o_op.walk_bank = i_walk_bank;
-      o_op.walk_set  = i_walk_set;
-    end
-  end
 
   // response space
   assign response_op = o_new_issue || (o_replay_issue && !i_replay_is_probe);
@@ -132,11 +115,13 @@ module cht_tag_arb
       rsv_r_r  <= 1'b0;
       rsv_b_r  <= 1'b0;
       rsv_wb_r <= 1'b0;
+      new_r    <= 1'b0;
     end else begin
       issue_r  <= o_grant;
       rsv_r_r  <= rsv_r;
       rsv_b_r  <= rsv_b;
       rsv_wb_r <= rsv_wb;
+      new_r    <= o_new_issue;
     end
   end
 
@@ -180,6 +165,8 @@ module cht_tag_arb
   a_starved_walk_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (walk_starved && walk_ok && o_grant) |-> o_walk_issue);
+  a_no_fill_after_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_new_issue |=> !o_fill_issue);
   a_starved_walk_before_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (walk_starved && i_walk_valid) |-> !o_fill_issue);

@@ -53,11 +53,23 @@ module cht_tag_pipe
   logic                                         arb_enable;
   logic                                         fill_bubble;
   logic                                         grant;
-  op_t                                          issue_op;
+  logic                                         new_grant_r;
+  logic                                         fill_grant_r;
+  logic                                         replay_grant_r;
+  logic                                         walk_grant_r;
+  req_t                                         new_req_r;
+  mshr_op_t                                     fill_op_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // fill_dirty is carried by fill ops only
+  mshr_op_t                                     replay_op_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         replay_is_probe_r;
+  bank_t                                        walk_bank_r;
+  index_t                                       walk_set_r;
+  op_t                                          hash_op;
 
   // pipeline registers, named for the stage they feed
   logic                                         hash_valid_r;
-  op_t                                          hash_op_r;
   logic                                         read_valid_r;
   op_t                                          read_op_r;
   index_t     [      R-1:0]                     read_set_r;
@@ -67,14 +79,18 @@ module cht_tag_pipe
   logic                                         decide_valid_r;
   op_t                                          decide_op_r;
   index_t     [      R-1:0]                     decide_set_r;
-  tag_t       [      R-1:0][          WAYS-1:0] decide_tags_r;
-  tag_meta_t  [      R-1:0][          WAYS-1:0] decide_meta_r;
-  logic       [      R-1:0]                     decide_patch_r;
-  way_t                                         decide_patch_way_r;
-  tag_t                                         decide_patch_tag_r;
   state_row_t [      R-1:0]                     decide_states_r;
-  logic       [      R-1:0][          WAYS-1:0] decide_hit_r;
-  logic                                         decide_same_line_r;
+  dec_t                                         decide_pre_r;
+  logic                                         decide_new_r;
+  logic                                         decide_new_error_r;
+  logic                                         decide_new_fresh_r;
+  logic                                         decide_lookup_hit_r;
+  logic                                         decide_lookup_miss_r;
+  tag_entry_t [   WAYS-1:0]                     decide_row_r;
+  way_mask_t                                    decide_inval_r;
+  logic                                         decide_inc_valid_r;
+  owner_t                                       decide_inc_owner_r;
+  logic       [DOMAINS-1:0][        WAY_BITS:0] decide_dec_count_r;
 
   // hash stage
   logic                                         epoch_r;
@@ -101,39 +117,37 @@ module cht_tag_pipe
   logic       [      R-1:0][          WAYS-1:0] compare_hit;
   logic                                         compare_same_line;
 
-  // decide stage rows with the write of the op one ahead
-  tag_meta_t  [      R-1:0][          WAYS-1:0] decide_meta;
-  state_row_t [      R-1:0]                     decide_states;
-  logic       [      R-1:0][          WAYS-1:0] decide_hit;
-  logic       [      R-1:0]                     ahead_state_r;
-  logic       [      R-1:0][          WAYS-1:0] ahead_patch_r;
-  logic                                         decide_epoch;
-  bank_t                                        row_bank;
-  tag_entry_t [   WAYS-1:0]                     row_view;
-  tag_entry_t [      R-1:0][          WAYS-1:0] alloc_tags;
+  // early decision of the compare stage
+  logic                                         fill_compare;
+  bank_t                                        bank_draw;
+  dec_t                                         pre;
+  logic                                         pre_new;
+  logic                                         pre_new_error;
+  logic                                         pre_new_fresh;
+  logic                                         pre_lookup_hit;
+  logic                                         pre_lookup_miss;
+  tag_entry_t [   WAYS-1:0]                     pre_row;
+  way_mask_t                                    pre_inval;
+  logic                                         pre_inc_valid;
+  owner_t                                       pre_inc_owner;
+  logic       [DOMAINS-1:0][        WAY_BITS:0] pre_dec_count;
+  logic                                         ahead_inc_valid;
+  logic       [DOMAINS-1:0][        WAY_BITS:0] ahead_dec_count;
   way_mask_t  [DOMAINS-1:0]                     way_mask_r;
   logic       [DOMAINS-1:0][      OCC_BITS-1:0] occ_cap_r;
 
-  // decision and allocation
+  // decide stage rows with the write of the op one ahead
+  state_row_t [      R-1:0]                     decide_states;
+  logic       [      R-1:0]                     ahead_state_r;
+
+  // decision
   dec_t                                         decision_nxt;
   logic                                         dec_tag_we;
   tag_entry_t [   WAYS-1:0]                     dec_tag_row;
   tag_entry_t                                   dec_tag_entry;
   logic                                         dec_state_we;
+  logic                                         dec_state_we_early;
   state_row_t                                   dec_state_row;
-  logic                                         inc_valid;
-  owner_t                                       inc_owner;
-  logic       [DOMAINS-1:0][        WAY_BITS:0] dec_count;
-  logic                                         fill_decide;
-  bank_t                                        bank_draw;
-  logic                                         alloc;
-  bank_t                                        alloc_bank;
-  way_t                                         alloc_way;
-  logic                                         victim_valid;
-  logic                                         victim_dirty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  tag_entry_t                                   alloc_victim;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // decision register, also the data command fan-out register, and the array writes
   dec_t                                         decision_r;
@@ -166,27 +180,71 @@ module cht_tag_pipe
       .i_new_req        (i_new_req),
       .o_new_issue      (o_new_issue),
       .i_fill_valid     (i_fill_valid),
-      .i_fill_op        (i_fill_op),
       .o_fill_issue     (o_fill_issue),
       .i_replay_valid   (i_replay_valid),
       .i_replay_op      (i_replay_op),
       .i_replay_is_probe(i_replay_is_probe),
       .o_replay_issue   (o_replay_issue),
       .i_walk_valid     (i_walk_valid),
-      .i_walk_bank      (i_walk_bank),
-      .i_walk_set       (i_walk_set),
       .o_walk_issue     (o_walk_issue),
       .i_r_free         (i_r_free),
       .i_b_free         (i_b_free),
       .i_dq_free        (i_dq_free),
       .i_wb_free        (i_wb_free),
       .o_grant          (grant),
-      .o_op             (issue_op),
       .o_issue          (o_issue),
       .o_rsv_r          (o_rsv_r),
       .o_rsv_b          (o_rsv_b),
       .o_rsv_wb         (o_rsv_wb)
   );
+
+  // The requests are registered as offered and the op is formed behind the grant registers, so a
+  // grant drives its port and a few registers only, not the payload mux.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      new_grant_r    <= 1'b0;
+      fill_grant_r   <= 1'b0;
+      replay_grant_r <= 1'b0;
+      walk_grant_r   <= 1'b0;
+    end else begin
+      new_grant_r    <= o_new_issue;
+      fill_grant_r   <= o_fill_issue;
+      replay_grant_r <= o_replay_issue;
+      walk_grant_r   <= o_walk_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    new_req_r         <= i_new_req;
+    fill_op_r         <= i_fill_op;
+    replay_op_r       <= i_replay_op;
+    replay_is_probe_r <= i_replay_is_probe;
+    walk_bank_r       <= i_walk_bank;
+    walk_set_r        <= i_walk_set;
+  end
+
+  always_comb begin
+    hash_op = '0;
+    if (fill_grant_r) begin
+      hash_op.op         = OP_FILL;
+      hash_op.req        = fill_op_r.req;
+      hash_op.entry      = fill_op_r.entry;
+      hash_op.ticket     = fill_op_r.ticket;
+      hash_op.fill_dirty = fill_op_r.fill_dirty;
+    end else if (replay_grant_r) begin
+      hash_op.op     = replay_is_probe_r ? OP_PROBE_OLD : OP_REPLAY;
+      hash_op.req    = replay_op_r.req;
+      hash_op.entry  = replay_op_r.entry;
+      hash_op.ticket = replay_op_r.ticket;
+    end else if (new_grant_r) begin
+      hash_op.op  = OP_NEW;
+      hash_op.req = new_req_r;
+    end else if (walk_grant_r) begin
+      hash_op.op        = OP_WALK;
+      hash_op.walk_bank = walk_bank_r;
+      hash_op.walk_set  = walk_set_r;
+    end
+  end
 
   // valids
   always_ff @(posedge i_clk) begin
@@ -205,16 +263,13 @@ module cht_tag_pipe
 
   // payloads
   always_ff @(posedge i_clk) begin
-    hash_op_r          <= issue_op;
-    read_op_r          <= hash_op_r;
-    read_set_r         <= hash_set;
-    compare_op_r       <= read_op_r;
-    compare_set_r      <= read_set_r;
-    decide_op_r        <= compare_op_r;
-    decide_set_r       <= compare_set_r;
-    decide_states_r    <= compare_states;
-    decide_hit_r       <= compare_hit;
-    decide_same_line_r <= compare_same_line;
+    read_op_r       <= hash_op;
+    read_set_r      <= hash_set;
+    compare_op_r    <= read_op_r;
+    compare_set_r   <= read_set_r;
+    decide_op_r     <= compare_op_r;
+    decide_set_r    <= compare_set_r;
+    decide_states_r <= compare_states;
   end
 
   // hash stage
@@ -229,9 +284,9 @@ module cht_tag_pipe
     end
   end
 
-  assign hash_tag   = hash_op_r.req.line[LINE_ADDR_BITS-1:INDEX_BITS];
-  assign hash_index = hash_op_r.req.line[INDEX_BITS-1:0];
-  assign hash_epoch = (hash_op_r.op == OP_PROBE_OLD) ? ~epoch_r : epoch_r;
+  assign hash_tag   = hash_op.req.line[LINE_ADDR_BITS-1:INDEX_BITS];
+  assign hash_index = hash_op.req.line[INDEX_BITS-1:0];
+  assign hash_epoch = (hash_op.op == OP_PROBE_OLD) ? ~epoch_r : epoch_r;
 
   for (genvar i = 0; i < R; i++) begin : g_cand
     cht_hash u_hash (
@@ -240,7 +295,7 @@ module cht_tag_pipe
         .o_hash(hash_value[i])
     );
 
-    assign hash_set[i] = (hash_op_r.op == OP_WALK) ? hash_op_r.walk_set :
+    assign hash_set[i] = (hash_op.op == OP_WALK) ? hash_op.walk_set :
         (hash_value[i] ^ i_salt[hash_epoch][i].salt_right ^ hash_index);
   end
 
@@ -295,7 +350,7 @@ module cht_tag_pipe
     end
 
     // A tag write changes one way of the row this op read, so only that way is patched. The
-    // tags stay as read and the patch travels with them to the decide stage.
+    // tags stay as read and the patch is applied in the early decision.
     for (genvar w = 0; w < WAYS; w++) begin : g_compare_way
       assign compare_patch[i][w] = tag_we_r && write_match[i] && (decision_r.way == way_t'(w));
       assign compare_meta[i][w] = compare_patch[i][w] ?
@@ -305,21 +360,6 @@ module cht_tag_pipe
 
     // decide stage bypass of the op one ahead, whose decision was made as this op compared
     assign decide_states[i] = ahead_state_r[i] ? state_row_r : decide_states_r[i];
-
-    // a fill ahead replaces one way, any write ahead can only clear valid bits
-    for (genvar w = 0; w < WAYS; w++) begin : g_way
-      assign decide_meta[i][w] = ahead_patch_r[i][w] ?
-          '{epoch: tag_entry_r.epoch, owner: tag_entry_r.owner}
-          : decide_meta_r[i][w];
-
-      always_comb begin
-        if (ahead_patch_r[i][w]) begin
-          decide_hit[i][w] = decide_same_line_r && (decide_epoch == epoch_r);
-        end else begin
-          decide_hit[i][w] = decide_hit_r[i][w] && decide_states[i].valid[w];
-        end
-      end
-    end
   end
 
   // The match with the op one ahead is taken from its decision as this op compares, so the
@@ -327,48 +367,11 @@ module cht_tag_pipe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ahead_state_r <= '0;
-      ahead_patch_r <= '0;
     end else begin
       for (int i = 0; i < R; i++) begin
         ahead_state_r[i] <= dec_state_we && decision_nxt.valid &&
             (decision_nxt.bank == bank_t'(i)) && (decision_nxt.set == compare_set_r[i]);
-        for (int w = 0; w < WAYS; w++) begin
-          ahead_patch_r[i][w] <= dec_tag_we && decision_nxt.valid &&
-              (decision_nxt.bank == bank_t'(i)) && (decision_nxt.set == compare_set_r[i]) &&
-              (decision_nxt.way == way_t'(w));
-        end
       end
-    end
-  end
-
-  // tags and patch into the decide stage
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < R; i++) begin
-      for (int w = 0; w < WAYS; w++) begin
-        decide_tags_r[i][w] <= compare_tags[i][w].tag;
-      end
-      decide_patch_r[i] <= tag_we_r && write_match[i];
-    end
-    decide_meta_r      <= compare_meta;
-    decide_patch_way_r <= decision_r.way;
-    decide_patch_tag_r <= tag_entry_r.tag;
-  end
-
-  // The full tags are needed for one row only, that of the fill's bank or the walk's bank. It is
-  // chosen after the allocation and then patched with the writes of the two ops ahead.
-  assign row_bank = (decide_op_r.op == OP_WALK) ? decide_op_r.walk_bank : alloc_bank;
-
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      row_view[w].tag = decide_tags_r[row_bank][w];
-      if (decide_patch_r[row_bank] && (decide_patch_way_r == way_t'(w))) begin
-        row_view[w].tag = decide_patch_tag_r;
-      end
-      if (ahead_patch_r[row_bank][w]) begin
-        row_view[w].tag = tag_entry_r.tag;
-      end
-      row_view[w].epoch = decide_meta[row_bank][w].epoch;
-      row_view[w].owner = decide_meta[row_bank][w].owner;
     end
   end
 
@@ -396,88 +399,107 @@ module cht_tag_pipe
   assign o_decide_valid = decide_valid_r;
   assign o_decide_op = decide_op_r;
 
-  // decision
-  assign decide_epoch = (decide_op_r.op == OP_PROBE_OLD) ? ~epoch_r : epoch_r;
-  assign fill_decide = decide_valid_r && (decide_op_r.op == OP_FILL);
+  // early decision
+  assign fill_compare = compare_valid_r && (compare_op_r.op == OP_FILL);
 
   cht_tag_lfsr u_lfsr (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_load   (i_lfsr_load),
       .i_seed   (i_lfsr_seed),
-      .i_advance(fill_decide),
+      .i_advance(fill_compare),
       .o_draw   (bank_draw)
   );
 
-  // The allocator reads only owners and valid bits. It gets the tags as read, so its victim is
-  // not used and the victim is taken from the patched row instead.
-  always_comb begin
-    for (int i = 0; i < R; i++) begin
-      for (int w = 0; w < WAYS; w++) begin
-        alloc_tags[i][w] = '{
-            tag: decide_tags_r[i][w],
-            epoch: decide_meta[i][w].epoch,
-            owner: decide_meta[i][w].owner
-        };
-      end
-    end
-  end
-
   // The masks and caps are taken a cycle after the register file to keep its outputs off the
-  // decision path, so a new value applies from the second cycle after the APB write.
+  // allocation path, so a new value applies from the second cycle after the APB write.
   always_ff @(posedge i_clk) begin
     way_mask_r <= i_way_mask;
     occ_cap_r  <= i_occ_cap;
   end
 
-  cht_dom_alloc u_alloc (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_fill_valid  (fill_decide),
-      .i_domain      (decide_op_r.req.domain),
-      .i_bank_draw   (bank_draw),
-      .i_tags        (alloc_tags),
-      .i_states      (decide_states),
-      .i_way_mask    (way_mask_r),
-      .i_occ_cap     (occ_cap_r),
-      .o_alloc       (alloc),
-      .o_bank        (alloc_bank),
-      .o_way         (alloc_way),
-      .o_victim_valid(victim_valid),
-      .o_victim_dirty(victim_dirty),
-      .o_victim      (alloc_victim),
-      .i_inc_valid   (inc_valid),
-      .i_inc_owner   (inc_owner),
-      .i_dec_count   (dec_count),
-      .o_occupancy   (o_occupancy)
+  assign ahead_inc_valid = decide_valid_r && decide_inc_valid_r;
+  assign ahead_dec_count = decide_valid_r ? decide_dec_count_r : '0;
+
+  cht_tag_prep u_prep (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_valid          (compare_valid_r),
+      .i_op             (compare_op_r),
+      .i_epoch          (epoch_r),
+      .i_set            (compare_set_r),
+      .i_tags           (compare_tags),
+      .i_meta           (compare_meta),
+      .i_patch          (compare_patch),
+      .i_patch_entry    (tag_entry_r),
+      .i_states         (compare_states),
+      .i_hit            (compare_hit),
+      .i_same_line      (compare_same_line),
+      .i_ahead_valid    (decide_valid_r),
+      .i_ahead_state_we (dec_state_we_early),
+      .i_ahead_tag_we   (dec_tag_we),
+      .i_ahead_bank     (decide_pre_r.bank),
+      .i_ahead_set      (decide_pre_r.set),
+      .i_ahead_way      (decide_pre_r.way),
+      .i_ahead_state_row(dec_state_row),
+      .i_ahead_entry    (dec_tag_entry),
+      .i_ahead_inc_valid(ahead_inc_valid),
+      .i_ahead_inc_owner(decide_inc_owner_r),
+      .i_ahead_dec_count(ahead_dec_count),
+      .i_bank_draw      (bank_draw),
+      .i_way_mask       (way_mask_r),
+      .i_occ_cap        (occ_cap_r),
+      .o_occupancy      (o_occupancy),
+      .o_pre            (pre),
+      .o_new            (pre_new),
+      .o_new_error      (pre_new_error),
+      .o_new_fresh      (pre_new_fresh),
+      .o_lookup_hit     (pre_lookup_hit),
+      .o_lookup_miss    (pre_lookup_miss),
+      .o_row            (pre_row),
+      .o_inval          (pre_inval),
+      .o_inc_valid      (pre_inc_valid),
+      .o_inc_owner      (pre_inc_owner),
+      .o_dec_count      (pre_dec_count)
   );
 
+  always_ff @(posedge i_clk) begin
+    decide_pre_r         <= pre;
+    decide_new_r         <= pre_new;
+    decide_new_error_r   <= pre_new_error;
+    decide_new_fresh_r   <= pre_new_fresh;
+    decide_lookup_hit_r  <= pre_lookup_hit;
+    decide_lookup_miss_r <= pre_lookup_miss;
+    decide_row_r         <= pre_row;
+    decide_inval_r       <= pre_inval;
+    decide_inc_valid_r   <= pre_inc_valid;
+    decide_inc_owner_r   <= pre_inc_owner;
+    decide_dec_count_r   <= pre_dec_count;
+  end
+
+  // decision
   cht_tag_decide u_decide (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (decide_valid_r),
-      .i_op          (decide_op_r),
-      .i_epoch       (epoch_r),
-      .i_set         (decide_set_r),
-      .i_meta        (decide_meta),
-      .i_row         (row_view),
-      .i_states      (decide_states),
-      .i_hit         (decide_hit),
-      .i_view        (i_mshr_view),
-      .i_alloc       (alloc),
-      .i_alloc_bank  (alloc_bank),
-      .i_alloc_way   (alloc_way),
-      .i_victim_valid(victim_valid),
-      .i_victim_dirty(victim_dirty),
-      .o_dec         (decision_nxt),
-      .o_tag_we      (dec_tag_we),
-      .o_tag_row     (dec_tag_row),
-      .o_tag_entry   (dec_tag_entry),
-      .o_state_we    (dec_state_we),
-      .o_state_row   (dec_state_row),
-      .o_inc_valid   (inc_valid),
-      .o_inc_owner   (inc_owner),
-      .o_dec_count   (dec_count)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (decide_valid_r),
+      .i_epoch         (epoch_r),
+      .i_pre           (decide_pre_r),
+      .i_new           (decide_new_r),
+      .i_new_error     (decide_new_error_r),
+      .i_new_fresh     (decide_new_fresh_r),
+      .i_lookup_hit    (decide_lookup_hit_r),
+      .i_lookup_miss   (decide_lookup_miss_r),
+      .i_row           (decide_row_r),
+      .i_state_row     (decide_states[decide_pre_r.bank]),
+      .i_inval         (decide_inval_r),
+      .i_view          (i_mshr_view),
+      .o_dec           (decision_nxt),
+      .o_tag_we        (dec_tag_we),
+      .o_tag_row       (dec_tag_row),
+      .o_tag_entry     (dec_tag_entry),
+      .o_state_we      (dec_state_we),
+      .o_state_we_early(dec_state_we_early),
+      .o_state_row     (dec_state_row)
   );
 
   // the data path registers the victim's salt and tag from this port to restore its address
@@ -543,6 +565,14 @@ module cht_tag_pipe
   a_epoch_flip_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_epoch != epoch_r) |-> o_idle);
 
+  // a new op's view-dependent write is not seen by the early decision of the op behind it
+  a_no_fill_behind_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_compare |-> !(decide_valid_r && (decide_op_r.op == OP_NEW)));
+  a_pre_follows_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide_valid_r |-> (decide_pre_r.valid && (decide_pre_r.op == decide_op_r.op)));
+
   for (genvar i = 0; i < R; i++) begin : g_check
     logic ahead_match;
 
@@ -554,11 +584,6 @@ module cht_tag_pipe
     a_ahead_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ahead_state_r[i] == (state_we_r && ahead_match));
-    for (genvar w = 0; w < WAYS; w++) begin : g_way_check
-      a_ahead_patch :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ahead_patch_r[i][w] == (tag_we_r && ahead_match && (decision_r.way == way_t'(w))));
-    end
 
 `ifndef CHT_ASAP7_MACROS
     // the rows seen at the decision equal the arrays with every older write applied
@@ -567,24 +592,14 @@ module cht_tag_pipe
       decide_valid_r |-> (decide_states[i] == ((state_we_r && ahead_match) ? state_row_r :
         state_row_t'(g_bank[i].u_state_ram.mem[decide_set_r[i]]))));
     tag_entry_t [WAYS-1:0] array_row;
-    logic                  meta_equal;
 
     assign array_row = (tag_we_r && ahead_match) ? tag_row_r :
         g_bank[i].u_tag_ram.mem[decide_set_r[i]];
 
-    always_comb begin
-      meta_equal = 1'b1;
-      for (int w = 0; w < WAYS; w++) begin
-        meta_equal = meta_equal && (decide_meta[i][w].epoch == array_row[w].epoch) &&
-            (decide_meta[i][w].owner == array_row[w].owner);
-      end
-    end
-
-    a_bypass_meta :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_valid_r |-> meta_equal);
     a_bypass_tag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (decide_valid_r && (row_bank == bank_t'(i))) |-> (row_view == array_row));
+      (decide_valid_r && (decide_op_r.op inside {OP_FILL, OP_WALK}) &&
+       (decide_pre_r.bank == bank_t'(i))) |-> (decide_row_r == array_row));
 `endif
   end
 `endif

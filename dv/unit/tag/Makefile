@@ -12,7 +12,7 @@ DEFS_small := CHT_WAYS=8 CHT_MSHRS=16 CHT_DOMAINS=4
 CONFIGS := default r1 r2 r8 small
 
 RTL := $(addprefix $(ROOT)/rtl/,cht_pkg.sv cht_hash.sv cht_dom_alloc.sv cht_ram_1rw.sv \
-  cht_ram_1r1w.sv cht_tag_arb.sv cht_tag_lfsr.sv cht_tag_compare.sv cht_tag_decide.sv cht_tag_pipe.sv)
+  cht_ram_1r1w.sv cht_tag_arb.sv cht_tag_lfsr.sv cht_tag_compare.sv cht_tag_decide.sv cht_tag_prep.sv cht_tag_pipe.sv)
 TB := tb_cht_tag_pipe.sv
 TB_INC :=
 

@@ -147,6 +147,7 @@ module tb_cht_tag_pipe;
   bit                           prev_rsv_r;
   bit                           prev_rsv_b;
   bit                           prev_rsv_wb;
+  bit                           prev_new;
   int                           starve;
   bit                           random_free;
   bit                           prev_dec_valid;
@@ -582,8 +583,11 @@ module tb_cht_tag_pipe;
     if (!open) begin
       return;
     end
+    // a fill right behind a new op waits a slot, which only a walk may take
     if (walk_valid && wb_ok && starve >= int'(WALK_STARVE_SLOTS)) begin
       exp_walk = 1;
+    end else if (fill_valid && wb_ok && prev_new) begin
+      exp_walk = walk_valid;
     end else if (fill_valid && wb_ok) begin
       exp_fill = 1;
     end else if (replay_valid && (replay_is_probe || (replay_op.req.is_write ? b_ok : r_ok))) begin
@@ -733,6 +737,7 @@ module tb_cht_tag_pipe;
     prev_rsv_b = (exp_new && new_req.is_write) ||
         (exp_replay && !replay_is_probe && replay_op.req.is_write);
     prev_rsv_wb = exp_fill || exp_walk;
+    prev_new = exp_new;
 
     op = '0;
     if (exp_new) begin
@@ -1474,6 +1479,7 @@ module tb_cht_tag_pipe;
     prev_rsv_r = 0;
     prev_rsv_b = 0;
     prev_rsv_wb = 0;
+    prev_new = 0;
     starve = 0;
     prev_dec_valid = 0;
     random_free = 0;
