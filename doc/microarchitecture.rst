@@ -168,9 +168,9 @@ Cycle   Stage     Work
 0       --        AR or AW and W handshakes, request written into its ingress queue
 1       issue     admission picks a domain, the arbiter grants one op, grants and offered requests
                   registered
-2       hash      op formed from the granted request, R Toeplitz hashers compute the candidate sets under the salts of the epoch searched (the
-                  previous one for PROBE_OLD), registered into ``read_set_r``; reservations and issue of cycle 1
-                  reach the credit counts
+2       hash      op formed from the granted request, R Toeplitz hashers compute the candidate sets under the
+                  salts of the epoch searched (the previous one for PROBE_OLD), registered into ``read_set_r``;
+                  reservations and issue of cycle 1 reach the credit counts
 3       read      tag and state banks read at ``read_set_r``
 4       compare   RAM outputs with bypass, R x WAYS compare, MSHR line and WAIT CAM; rows and hit vector
                   corrected for the decision one ahead, hit position, allocation, walk and probe results; the
@@ -306,8 +306,9 @@ Decisions
 The compare stage forms an early decision from the corrected hit vector and the op, with every field that does not
 depend on the MSHR view (hit position, set, allocation, victim, walk and probe results). The decide stage takes it
 from a register and chooses only the kind, entry, ticket, target and wait fields of a NEW or REPLAY from the MSHR view
-(``mshr_view_t``), so ``decision_nxt`` is a shallow mux behind registers and the view. A way hits when it is valid,
-its tag matches and its epoch bit equals the epoch searched. At most one way hits.
+(``mshr_view_t``), so ``decision_nxt`` is a shallow mux behind registers and the view. The view still passes to
+``o_dec_nxt`` within the cycle, which the unit budget (input and output at half the period) leaves no time for. A way
+hits when it is valid, its tag matches and its epoch bit equals the epoch searched. At most one way hits.
 
 =============== ====================================================== =============================================
 Op              Condition                                              Decision
