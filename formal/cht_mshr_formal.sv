@@ -169,22 +169,18 @@ module cht_mshr_formal
       .i_new_req        (i_new_req),
       .o_new_issue      (new_issue),
       .i_fill_valid     (fill_valid),
-      .i_fill_op        (fill_op),
       .o_fill_issue     (fill_issue),
       .i_replay_valid   (replay_valid),
       .i_replay_op      (replay_op),
       .i_replay_is_probe(replay_is_probe),
       .o_replay_issue   (replay_issue),
       .i_walk_valid     (i_walk_valid),
-      .i_walk_bank      (i_walk_bank),
-      .i_walk_set       (i_walk_set),
       .o_walk_issue     (walk_issue),
       .i_r_free         (i_r_free),
       .i_b_free         (i_b_free),
       .i_dq_free        (i_dq_free),
       .i_wb_free        (i_wb_free),
       .o_grant          (grant),
-      .o_op             (issue_op),
       .o_issue          (issue),
       .o_rsv_r          (rsv_r),
       .o_rsv_b          (rsv_b),
@@ -205,6 +201,29 @@ module cht_mshr_formal
     end
   end
 
+  always_comb begin
+    issue_op = '0;
+    if (fill_issue) begin
+      issue_op.op         = OP_FILL;
+      issue_op.req        = fill_op.req;
+      issue_op.entry      = fill_op.entry;
+      issue_op.ticket     = fill_op.ticket;
+      issue_op.fill_dirty = fill_op.fill_dirty;
+    end else if (replay_issue) begin
+      issue_op.op     = replay_is_probe ? OP_PROBE_OLD : OP_REPLAY;
+      issue_op.req    = replay_op.req;
+      issue_op.entry  = replay_op.entry;
+      issue_op.ticket = replay_op.ticket;
+    end else if (new_issue) begin
+      issue_op.op  = OP_NEW;
+      issue_op.req = i_new_req;
+    end else if (walk_issue) begin
+      issue_op.op        = OP_WALK;
+      issue_op.walk_bank = i_walk_bank;
+      issue_op.walk_set  = i_walk_set;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     hash_op_r    <= issue_op;
     read_op_r    <= hash_op_r;
@@ -212,32 +231,110 @@ module cht_mshr_formal
     decide_op_r  <= compare_op_r;
   end
 
+  // early decision from the free tag outcome
+  dec_t      pre;
+  bank_t     hit_bank;
+  way_t      hit_way;
+  logic      hit_any;
+  way_mask_t walk_old;
+  way_mask_t walk_dirty;
+  way_mask_t walk_inval;
+  logic      state_we_early;
+
+  always_comb begin
+    hit_bank = '0;
+    hit_way  = '0;
+    for (int i = 0; i < R; i++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (i_hit[i][w]) begin
+          hit_bank = hit_bank | bank_t'(i);
+          hit_way  = hit_way | way_t'(w);
+        end
+      end
+    end
+    hit_any = |i_hit;
+    for (int w = 0; w < WAYS; w++) begin
+      walk_old[w] = i_states[decide_op_r.walk_bank].valid[w] &&
+          (i_meta[decide_op_r.walk_bank][w].epoch != i_epoch);
+    end
+    walk_dirty = walk_old & i_states[decide_op_r.walk_bank].dirty;
+    walk_inval = (walk_old & ~walk_dirty) | (walk_dirty & (~walk_dirty + 1'b1));
+
+    pre           = '0;
+    pre.valid     = decide_valid_r;
+    pre.op        = decide_op_r.op;
+    pre.req       = decide_op_r.req;
+    pre.entry     = decide_op_r.entry;
+    pre.src_entry = decide_op_r.entry;
+    pre.ticket    = decide_op_r.ticket;
+    pre.hit       = hit_any;
+    pre.bank      = hit_bank;
+    pre.set       = i_set[hit_bank];
+    pre.way       = hit_way;
+    pre.victim    = i_row[hit_way];
+    case (decide_op_r.op)
+      OP_NEW: begin
+        pre.src_entry = '0;
+        pre.first     = 1'b1;
+        pre.hit       = hit_any && !decide_op_r.req.is_error;
+        pre.kind      = DEC_HIT;
+      end
+      OP_REPLAY: pre.kind = DEC_HIT;
+      OP_FILL: begin
+        pre.kind         = i_alloc ? DEC_FILL : DEC_FILL_BYPASS;
+        pre.hit          = 1'b0;
+        pre.bank         = i_alloc_bank;
+        pre.set          = i_set[i_alloc_bank];
+        pre.way          = i_alloc_way;
+        pre.line_dirty   = decide_op_r.fill_dirty;
+        pre.line_owner   = decide_op_r.req.domain;
+        pre.victim_valid = i_alloc && i_victim_valid;
+        pre.victim_dirty = i_alloc && i_victim_valid && i_victim_dirty;
+        pre.victim       = i_row[i_alloc_way];
+      end
+      OP_PROBE_OLD: begin
+        pre.kind       = hit_any ? DEC_PROBE_HIT : DEC_PROBE_MISS;
+        pre.line_dirty = hit_any && i_states[hit_bank].dirty[hit_way];
+        pre.line_owner = hit_any ? i_meta[hit_bank][hit_way].owner : '0;
+      end
+      OP_WALK: begin
+        pre.kind         = DEC_WALK;
+        pre.hit          = 1'b0;
+        pre.bank         = decide_op_r.walk_bank;
+        pre.set          = decide_op_r.walk_set;
+        pre.way          = first_way(walk_dirty);
+        pre.victim_valid = (walk_dirty != '0);
+        pre.victim_dirty = (walk_dirty != '0);
+        pre.walk_clean   = ((walk_dirty & (walk_dirty - 1'b1)) == '0);
+        pre.victim       = i_row[first_way(walk_dirty)];
+      end
+      default: pre.kind = DEC_NONE;
+    endcase
+  end
+
   cht_tag_decide u_decide (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (decide_valid_r),
-      .i_op          (decide_op_r),
-      .i_epoch       (i_epoch),
-      .i_set         (i_set),
-      .i_meta        (i_meta),
-      .i_row         (i_row),
-      .i_states      (i_states),
-      .i_hit         (i_hit),
-      .i_view        (view),
-      .i_alloc       (i_alloc),
-      .i_alloc_bank  (i_alloc_bank),
-      .i_alloc_way   (i_alloc_way),
-      .i_victim_valid(i_victim_valid),
-      .i_victim_dirty(i_victim_dirty),
-      .o_dec         (dec_nxt),
-      .o_tag_we      (tag_we),
-      .o_tag_row     (tag_row),
-      .o_tag_entry   (tag_entry),
-      .o_state_we    (state_we),
-      .o_state_row   (state_row),
-      .o_inc_valid   (inc_valid),
-      .o_inc_owner   (inc_owner),
-      .o_dec_count   (dec_count)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (decide_valid_r),
+      .i_epoch         (i_epoch),
+      .i_pre           (pre),
+      .i_new           (decide_op_r.op == OP_NEW),
+      .i_new_error     ((decide_op_r.op == OP_NEW) && decide_op_r.req.is_error),
+      .i_new_fresh     ((decide_op_r.op == OP_NEW) && !decide_op_r.req.is_error),
+      .i_lookup_hit    ((decide_op_r.op inside {OP_NEW, OP_REPLAY}) && pre.hit),
+      .i_lookup_miss   ((decide_op_r.op inside {OP_NEW, OP_REPLAY}) && !pre.hit &&
+                        !((decide_op_r.op == OP_NEW) && decide_op_r.req.is_error)),
+      .i_row           (i_row),
+      .i_state_row     (i_states[pre.bank]),
+      .i_inval         (walk_inval),
+      .i_view          (view),
+      .o_dec           (dec_nxt),
+      .o_tag_we        (tag_we),
+      .o_tag_row       (tag_row),
+      .o_tag_entry     (tag_entry),
+      .o_state_we      (state_we),
+      .o_state_we_early(state_we_early),
+      .o_state_row     (state_row)
   );
 
   cht_mshr u_mshr (

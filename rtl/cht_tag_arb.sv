@@ -130,13 +130,15 @@ module cht_tag_arb
   assign o_rsv_b  = rsv_b_r;
   assign o_rsv_wb = rsv_wb_r;
 
-  // walk starvation, counted in slots taken by other ops
+  // walk starvation
+  // Every open slot counts, also one the walk could not take for want of a writeback entry,
+  // because fills would otherwise take each entry as it frees and hold the walk back for good.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       starve_r <= '0;
     end else if (!i_walk_valid || o_walk_issue) begin
       starve_r <= '0;
-    end else if (o_grant && !walk_starved) begin
+    end else if (slot_open && !walk_starved) begin
       starve_r <= starve_r + 1'b1;
     end
   end

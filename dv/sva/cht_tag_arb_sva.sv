@@ -89,7 +89,7 @@ module cht_tag_arb_sva
   end
 
   // only a starved walk goes ahead of a ready fill, replay or new op, and a walk is starved
-  // after WALK_STARVE_SLOTS grants to other ops
+  // after WALK_STARVE_SLOTS open slots
   a_fill_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_wait_r <= WAIT_BITS'(1));
   a_replay_progress :
