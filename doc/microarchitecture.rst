@@ -550,17 +550,36 @@ let the block settle for a few cycles after the last response (``Harness::drain`
 Response queues
 ~~~~~~~~~~~~~~~
 
-The R queue (``cht_up_rsp``) holds ``RQ_LINES`` (8) lines. Each line (data and response fields) is kept in a 1R1W RAM
-row behind a head register that drives the R channel. When the RAM and the head register are both empty, a response
-from ``collect_r`` drives R in the cycle it arrives and moves into the head register for its second beat. When only
-the RAM is empty and the head line sends its last beat in that cycle, the response goes straight into the head
-register. Otherwise it is written to the RAM, which is read one cycle ahead of the head so that lines leave back to
-back. The B queue holds ``BQ_DEPTH`` (8) responses in flops.
+The R queue (``cht_up_rsp``) holds ``RQ_LINES`` (8) lines. A line (data and response fields) waits in a 1R1W RAM row
+behind a head register, and R is driven from an output register that holds one beat. The RAM is read one cycle ahead of
+the head so that lines leave back to back, and a line goes straight into the head register when the RAM is empty and
+the head register is free or sends its last beat. The B queue holds ``BQ_DEPTH`` (8) responses in flops.
 
-R space is reserved when an op issues (see Arbiter) and is held until the line's last beat. A read hit therefore holds
-its line from cycle 1 to cycle 8 at the least, and the free count is registered, so an issue sees a freed line one
+The output register is loaded whenever it is empty or its beat is taken. A response arriving from ``collect_r`` is
+loaded first when no line of its ID is in the head register or the RAM, and its second beat is pushed to the queue tail
+as a one-beat line. Otherwise the register takes the next beat of the head line. The IDs of the RAM rows are kept in
+flops for the comparison. A response of a waiting ID, a response that finds the output register held, and an erroneous
+response longer than two beats go to the queue tail whole. The second beat of a response that goes ahead is queued
+behind every earlier line of its ID, so the beats of one ID leave in push order while different IDs interleave beat by
+beat.
+
+When R, the head register and the RAM are all empty, an arriving OKAY response that starts at the lower half drives R
+in its own cycle. Its data passes one multiplexer, selected by registers, on the way to the port, and the output
+register takes the beat that follows. In every other case R is driven from the output register. A read hit therefore
+returns its first beat in cycle 8 on an idle R and in cycle 9 behind beats of other IDs.
+
+R space is reserved when an op issues (see Arbiter) and is held until the line's last beat leaves. A read hit therefore
+holds its line from cycle 1 to cycle 8 at the least, and the free count is registered, so an issue sees a freed line one
 cycle after the last beat. A stream of line-read hits needs about seven lines to keep the R channel busy, and
 ``RQ_LINES`` is 8.
+
+The head line waits only in cycles in which an arriving response takes the output register. A two-beat response that
+goes ahead keeps its line until its second beat has left from behind the head, so only single-beat responses can pass
+the head again and again. Each converts a reservation, and a line is pushed again no sooner than seven cycles after its
+previous push. With the head holding one line, arrivals in every cycle would need the other seven lines each reserved in
+the cycle its free count returns, which leaves one line free at a time. Target service reserves only while three lines
+are free and errors hold at most ``ERR_ALLOWANCE`` (2) lines, so the rest of such a stream would be read hits, whose
+loop is nine cycles. Arrivals therefore leave gaps, and the head line moves on in them. No assertion checks this bound.
 
 Address restoration
 ~~~~~~~~~~~~~~~~~~~

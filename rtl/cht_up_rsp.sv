@@ -42,52 +42,75 @@ module cht_up_rsp
   localparam int unsigned B_BITS = ID_BITS + 2;
   localparam int unsigned R_PTR_BITS = $clog2(RQ_LINES);
 
-  logic                   r_push;
-  logic                   b_push;
-  logic                   r_pop;
-  logic                   b_pop;
-  logic                   release_any;
-  logic                   r_release;
-  logic                   b_release;
+  logic                        r_push;
+  logic                        b_push;
+  logic                        r_pop;
+  logic                        b_pop;
+  logic                        release_any;
+  logic                        r_release;
+  logic                        b_release;
 
-  logic [R_FREE_BITS-1:0] r_count;
-  logic [B_FREE_BITS-1:0] b_count;
-  logic [R_FREE_BITS-1:0] r_rsv_r;
-  logic [B_FREE_BITS-1:0] b_rsv_r;
-  logic [R_FREE_BITS-1:0] r_rsv_nxt;
-  logic [B_FREE_BITS-1:0] b_rsv_nxt;
-  logic [R_FREE_BITS-1:0] r_count_nxt;
-  logic [B_FREE_BITS-1:0] b_count_nxt;
-  logic [R_FREE_BITS-1:0] r_free_r;
-  logic [B_FREE_BITS-1:0] b_free_r;
+  logic      [R_FREE_BITS-1:0] r_count;
+  logic      [B_FREE_BITS-1:0] b_count;
+  logic      [R_FREE_BITS-1:0] r_rsv_r;
+  logic      [B_FREE_BITS-1:0] b_rsv_r;
+  logic      [R_FREE_BITS-1:0] r_rsv_nxt;
+  logic      [B_FREE_BITS-1:0] b_rsv_nxt;
+  logic      [R_FREE_BITS-1:0] r_count_nxt;
+  logic      [B_FREE_BITS-1:0] b_count_nxt;
+  logic      [R_FREE_BITS-1:0] r_free_r;
+  logic      [B_FREE_BITS-1:0] b_free_r;
 
   // R queue: lines in a RAM behind a head register
-  logic [R_FREE_BITS-1:0] r_count_r;
-  logic [R_FREE_BITS-1:0] ram_count_r;
-  logic [R_FREE_BITS-1:0] ram_count_nxt;
-  logic [ R_PTR_BITS-1:0] wptr_r;
-  logic [ R_PTR_BITS-1:0] rptr_r;
-  logic [ R_PTR_BITS-1:0] rptr_nxt;
-  logic                   ram_we;
-  logic                   ram_re;
-  logic                   ram_rvalid_r;
-  logic [     R_BITS-1:0] ram_rdata;
-  logic                   head_valid_r;
-  rsp_t                   head_r;
-  logic                   head_load;
-  logic                   head_take;
-  logic                   direct;
+  logic      [R_FREE_BITS-1:0] r_count_r;
+  logic      [R_FREE_BITS-1:0] ram_count_r;
+  logic      [R_FREE_BITS-1:0] ram_count_nxt;
+  logic      [ R_PTR_BITS-1:0] wptr_r;
+  logic      [ R_PTR_BITS-1:0] rptr_r;
+  logic      [ R_PTR_BITS-1:0] rptr_nxt;
+  logic                        ram_we;
+  logic                        ram_re;
+  logic                        ram_rvalid_r;
+  logic      [     R_BITS-1:0] ram_rdata;
+  logic      [   RQ_LINES-1:0] row_valid_r;
+  axi_id_t                     row_id_r      [RQ_LINES];
+  logic                        head_valid_r;
   // the direction bit of a queued line is known
   /* verilator lint_off UNUSEDSIGNAL */
-  rsp_t                   r_out;
+  rsp_t                        head_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [            7:0] beat_r;
-  logic                   r_half;
-  logic                   r_fire;
+  logic                        head_load;
+  logic                        head_take;
+  logic                        head_send;
+  logic                        head_pop;
+  logic                        head_half;
+  logic      [            7:0] beat_r;
+  logic                        queue_push;
+  rsp_t                        queue_line;
+  logic                        id_clear;
 
-  logic                   b_full;
-  logic                   b_empty;
-  logic [     B_BITS-1:0] b_head;
+  // R output beat
+  logic                        out_valid_r;
+  axi_id_t                     out_id_r;
+  logic      [  DATA_BITS-1:0] out_data_r;
+  axi_resp_e                   out_resp_r;
+  logic                        out_last_r;
+  logic                        out_free;
+  logic                        out_load;
+  logic                        bypass;
+  logic                        r_idle;
+  logic                        direct;
+  logic                        direct_sent;
+  logic                        fresh_half;
+  axi_id_t                     beat_id;
+  logic      [  DATA_BITS-1:0] beat_data;
+  axi_resp_e                   beat_resp;
+  logic                        beat_last;
+  logic                        r_fire;
+
+  logic                        b_full;
+  logic                        b_empty;
+  logic      [     B_BITS-1:0] b_head;
 
   function automatic logic [R_PTR_BITS-1:0] next_ptr(input logic [R_PTR_BITS-1:0] ptr);
     return (ptr == R_PTR_BITS'(RQ_LINES - 1)) ? '0 : ptr + 1'b1;
@@ -129,18 +152,62 @@ module cht_up_rsp
   assign o_r_free = r_free_r;
   assign o_b_free = b_free_r;
 
-  // the data path's collection register drives R while the queue is empty, and goes straight
-  // into the head register when the RAM is empty and the head is free or leaving
-  assign direct = r_push && !head_valid_r && (ram_count_r == '0);
-  assign head_take = r_push && (ram_count_r == '0) && (!head_valid_r || r_pop);
-  assign r_out = direct ? i_rsp : head_r;
+  // fresh responses whose ID has no line waiting
+  always_comb begin
+    id_clear = !(head_valid_r && (head_r.id == i_rsp.id));
+    for (int row = 0; row < RQ_LINES; row++) begin
+      if (row_valid_r[row] && (row_id_r[row] == i_rsp.id)) begin
+        id_clear = 1'b0;
+      end
+    end
+  end
+
+  // A fresh first beat goes ahead of the queue head when no line of its ID waits, and its second
+  // beat joins the queue tail as a line of its own, so per-ID order is the queue order. An idle R
+  // takes a lower-half OKAY beat in its push cycle, through a single mux to the port.
+  assign r_idle = !out_valid_r && !head_valid_r && (ram_count_r == '0);
+  assign direct = r_push && r_idle && !i_rsp.first_half && (i_rsp.resp == RESP_OKAY);
+  assign direct_sent = direct && i_s_rready;
   assign r_fire = o_s_rvalid && i_s_rready;
   assign r_pop = r_fire && o_s_rlast;
+  assign out_free = !out_valid_r || i_s_rready;
+  assign bypass = r_push && out_free && id_clear && (i_rsp.len[7:1] == '0);
+  assign head_send = head_valid_r && out_free && !bypass;
+  assign head_pop = head_send && (beat_r == head_r.len);
+  assign out_load = (bypass && !(direct_sent && (i_rsp.len == '0))) || head_send;
+  assign head_half = head_r.first_half ^ beat_r[0];
+  assign fresh_half = i_rsp.first_half ^ direct_sent;
 
-  // a line is written to the RAM unless it goes out directly, and the RAM is read one cycle
-  // ahead of the head so that lines leave back to back
-  assign ram_we = r_push && !head_take;
-  assign head_load = ram_rvalid_r && (!head_valid_r || r_pop);
+  always_comb begin
+    if (bypass) begin
+      beat_id   = i_rsp.id;
+      beat_resp = i_rsp.resp;
+      beat_last = (i_rsp.len == '0) || direct_sent;
+      beat_data = i_rsp.data[fresh_half*DATA_BITS+:DATA_BITS];
+    end else begin
+      beat_id   = head_r.id;
+      beat_resp = head_r.resp;
+      beat_last = (beat_r == head_r.len);
+      beat_data = head_r.data[head_half*DATA_BITS+:DATA_BITS];
+    end
+  end
+
+  // queue tail
+  always_comb begin
+    queue_line = i_rsp;
+    if (bypass) begin
+      queue_line.len        = '0;
+      queue_line.first_half = !i_rsp.first_half;
+    end
+  end
+
+  assign queue_push = r_push && (!bypass || (i_rsp.len[0] && !direct_sent));
+
+  // a line goes straight into a free or emptying head register when the RAM is empty, and the RAM
+  // is read one cycle ahead of the head so that lines leave back to back
+  assign head_take = queue_push && (ram_count_r == '0) && (!head_valid_r || head_pop);
+  assign ram_we = queue_push && !head_take;
+  assign head_load = ram_rvalid_r && (!head_valid_r || head_pop);
   assign rptr_nxt = head_load ? next_ptr(rptr_r) : rptr_r;
   assign ram_count_nxt = ram_count_r + R_FREE_BITS'(ram_we) - R_FREE_BITS'(head_load);
   assign ram_re = (ram_count_r - R_FREE_BITS'(head_load)) != '0;
@@ -155,7 +222,7 @@ module cht_up_rsp
       .o_rdata(ram_rdata),
       .i_we   (ram_we),
       .i_waddr(wptr_r),
-      .i_wdata(i_rsp)
+      .i_wdata(queue_line)
   );
 
   always_ff @(posedge i_clk) begin
@@ -164,9 +231,11 @@ module cht_up_rsp
       rptr_r       <= '0;
       ram_count_r  <= '0;
       ram_rvalid_r <= 1'b0;
+      row_valid_r  <= '0;
       r_count_r    <= '0;
       head_valid_r <= 1'b0;
       beat_r       <= '0;
+      out_valid_r  <= 1'b0;
     end else begin
       if (ram_we) begin
         wptr_r <= next_ptr(wptr_r);
@@ -174,37 +243,52 @@ module cht_up_rsp
       rptr_r       <= rptr_nxt;
       ram_count_r  <= ram_count_nxt;
       ram_rvalid_r <= ram_re;
-      r_count_r    <= r_count_nxt;
       if (head_load) begin
+        row_valid_r[rptr_r] <= 1'b0;
+      end
+      if (ram_we) begin
+        row_valid_r[wptr_r] <= 1'b1;
+      end
+      r_count_r <= r_count_nxt;
+      if (head_load || head_take) begin
         head_valid_r <= 1'b1;
-      end else if (head_take) begin
-        head_valid_r <= !(direct && r_pop);
-      end else if (r_pop) begin
+      end else if (head_pop) begin
         head_valid_r <= 1'b0;
       end
-      if (r_fire) begin
-        beat_r <= o_s_rlast ? '0 : beat_r + 8'd1;
+      if (head_send) begin
+        beat_r <= head_pop ? '0 : beat_r + 8'd1;
+      end
+      if (out_free) begin
+        out_valid_r <= out_load;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (ram_we) begin
+      row_id_r[wptr_r] <= i_rsp.id;
+    end
     if (head_load) begin
       head_r <= rsp_t'(ram_rdata);
     end else if (head_take) begin
-      head_r <= i_rsp;
+      head_r <= queue_line;
+    end
+    if (out_load) begin
+      out_id_r   <= beat_id;
+      out_resp_r <= beat_resp;
+      out_last_r <= beat_last;
+      out_data_r <= beat_data;
     end
   end
 
   assign r_count = r_count_r;
 
   // R beats
-  assign r_half = r_out.first_half ^ beat_r[0];
-  assign o_s_rvalid = i_rst_n && (head_valid_r || direct);
-  assign o_s_rid = r_out.id;
-  assign o_s_rresp = r_out.resp;
-  assign o_s_rlast = (beat_r == r_out.len);
-  assign o_s_rdata = (r_out.resp != RESP_OKAY) ? '0 : r_out.data[r_half*DATA_BITS+:DATA_BITS];
+  assign o_s_rvalid = i_rst_n && (out_valid_r || direct);
+  assign o_s_rid = r_idle ? i_rsp.id : out_id_r;
+  assign o_s_rresp = r_idle ? RESP_OKAY : out_resp_r;
+  assign o_s_rlast = r_idle ? (i_rsp.len == '0) : out_last_r;
+  assign o_s_rdata = r_idle ? i_rsp.data[DATA_BITS-1:0] : out_data_r;
 
   // B queue
   cht_fifo #(
@@ -228,18 +312,46 @@ module cht_up_rsp
 
 `ifndef SYNTHESIS
   // a push converts a reservation, so it never meets a full queue
+  // the data path clears the data of an error response, and R passes it unchanged
+  a_r_error_data_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_push && (i_rsp.resp != RESP_OKAY) |-> (i_rsp.data == '0));
   a_r_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_push |-> (32'(r_count_r) < RQ_LINES));
   a_r_lines_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_count_r == ram_count_r + R_FREE_BITS'(head_valid_r));
+    r_count_r == ram_count_r + R_FREE_BITS'(head_valid_r) + R_FREE_BITS'(out_valid_r && out_last_r));
+  a_r_ram_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_we |-> (32'(ram_count_r) < RQ_LINES));
   a_r_ram_read_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_load |-> (ram_count_r != '0));
   a_r_take_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_take |-> !head_load);
-  a_r_direct_order :
+  a_r_rows_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      row_valid_r
+  ) == 32'(ram_count_r));
+
+  // lines held per ID, counted apart from the row IDs
+  logic [R_FREE_BITS-1:0] id_lines_r[2**ID_BITS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      id_lines_r <= '{default: '0};
+    end else if (!(r_push && r_pop && (i_rsp.id == o_s_rid))) begin
+      if (r_push) begin
+        id_lines_r[i_rsp.id] <= id_lines_r[i_rsp.id] + 1'b1;
+      end
+      if (r_pop) begin
+        id_lines_r[o_s_rid] <= id_lines_r[o_s_rid] - 1'b1;
+      end
+    end
+  end
+
+  // a first beat goes ahead only of other IDs, or behind its own ID's last beat on R
+  a_r_bypass_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    direct |-> !ram_rvalid_r && (r_count_r == '0));
+    bypass |-> id_lines_r[i_rsp.id] == R_FREE_BITS'(out_valid_r && out_last_r && (out_id_r == i_rsp.id)));
   a_b_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_push |-> !b_full);
   a_r_rsv_held :

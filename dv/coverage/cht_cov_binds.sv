@@ -57,6 +57,7 @@ bind cht_llc cht_cov_llc u_cover (
     .i_w_order_full    (u_up.w_order_full),
     .i_r_queue_full    (u_up.u_rsp.r_count_r == RQ_LINES),
     .i_b_queue_full    (u_up.u_rsp.b_full),
+    .i_r_first_ahead   (u_up.u_rsp.bypass && u_up.u_rsp.head_valid_r),
     .i_mshr_free       (u_mshr.free),
     .i_ar_order_ok     (u_up.ar_order_ok),
     .i_aw_order_ok     (u_up.aw_order_ok),

@@ -72,6 +72,7 @@ module cht_cov_llc
     input logic                                          i_w_order_full,
     input logic                                          i_r_queue_full,
     input logic                                          i_b_queue_full,
+    input logic                                          i_r_first_ahead,
     input logic [             MSHRS-1:0]                 i_mshr_free,
     input logic                                          i_ar_order_ok,
     input logic                                          i_aw_order_ok,
@@ -402,6 +403,8 @@ module cht_cov_llc
   cover property (@(posedge i_clk) i_rst_n && i_r_queue_full);
   c_full_b_queue :
   cover property (@(posedge i_clk) i_rst_n && i_b_queue_full);
+  c_r_first_beat_ahead :
+  cover property (@(posedge i_clk) i_rst_n && i_r_first_ahead);
   c_full_command_queue :
   cover property (@(posedge i_clk) i_rst_n && i_dq_free == '0);
   c_full_writeback_buffer :

@@ -184,9 +184,19 @@ module tb_up_port;
   int             model_errors = 0;
   int             admitted_last = -1;
   int ar_accepted = 0, aw_accepted = 0, r_done = 0, b_done = 0;
-  int      r_beat = 0;
-  expect_t r_cur;
-  bit      r_busy = 0;
+  int      r_beat       [256];
+  expect_t r_cur        [256];
+  bit      r_busy       [256];
+  int      unit_lines   [256];
+  int      r_open = 0;
+  int      unit_total = 0;
+  int      interleaved = 0;
+  int      bypasses = 0;
+  int      same_cycle = 0;
+  bit      first_due = 0;
+  logic    [ID_BITS-1:0] first_due_id;
+  bit      r_held = 0;
+  logic    [ID_BITS+DATA_BITS+2:0] r_held_beat;
   int      issues_per_domain[DOMAINS + 1];
   int holds = 0, misses = 0, error_reads = 0, error_writes = 0, full_lines = 0;
 
@@ -394,27 +404,55 @@ module tb_up_port;
 
   // R and B checks
   always @(posedge clk) begin
+    // a beat that is not taken stays
+    if (r_held && (!rvalid || {rid, rdata, rresp, rlast} !== r_held_beat))
+      fail("R beat changed before it was taken");
+    r_held = rvalid && !rready;
+    r_held_beat = {rid, rdata, rresp, rlast};
+
+    // a fresh response of an ID with no line in the port leaves in its own cycle or the next
+    if (first_due && !(rvalid && rid == first_due_id && !r_busy[first_due_id]))
+      fail($sformatf("first beat of id %0h held behind other ids", first_due_id));
+    first_due = rsp_valid && !rsp.is_b && rsp.len <= 8'd1 && (!rvalid || rready)
+        && (unit_lines[rsp.id] == 0
+            || (unit_lines[rsp.id] == 1 && rvalid && rready && rlast && rid == rsp.id));
+    first_due_id = rsp.id;
+    if (first_due && unit_lines[rsp.id] == 0 && rvalid && rid == rsp.id) begin
+      first_due = 0;
+      same_cycle++;
+    end
+    bypasses += int'(first_due && unit_total > int'(rvalid && rready && rlast));
+
     if (rvalid && rready) begin
       logic [DATA_BITS-1:0] want;
-      if (!r_busy) begin
+      if (!r_busy[rid]) begin
         if (read_rsp_q[rid].size() == 0) begin
           fail($sformatf("R burst for id %0h with nothing outstanding", rid));
         end else begin
-          r_cur = read_rsp_q[rid].pop_front();
+          r_cur[rid] = read_rsp_q[rid].pop_front();
         end
-        r_busy = 1;
-        r_beat = 0;
+        interleaved += int'(r_open != 0);
+        r_busy[rid] = 1;
+        r_beat[rid] = 0;
+        r_open++;
       end
-      want = r_cur.error ? '0 : memory_half(r_cur.line, r_cur.first_half ^ r_beat[0]);
-      if (rdata !== want) fail($sformatf("R data id %0h beat %0d", rid, r_beat));
-      if (rresp !== (r_cur.error ? RESP_SLVERR : RESP_OKAY)) fail($sformatf("R resp id %0h", rid));
-      if (rlast !== (r_beat == int'(r_cur.len)))
-        fail($sformatf("R last id %0h beat %0d", rid, r_beat));
-      r_beat++;
+      want = r_cur[rid].error ? '0 : memory_half(r_cur[rid].line, r_cur[rid].first_half ^ r_beat[rid][0]);
+      if (rdata !== want) fail($sformatf("R data id %0h beat %0d", rid, r_beat[rid]));
+      if (rresp !== (r_cur[rid].error ? RESP_SLVERR : RESP_OKAY)) fail($sformatf("R resp id %0h", rid));
+      if (rlast !== (r_beat[rid] == int'(r_cur[rid].len)))
+        fail($sformatf("R last id %0h beat %0d", rid, r_beat[rid]));
+      r_beat[rid]++;
       if (rlast) begin
-        r_busy = 0;
+        r_busy[rid] = 0;
+        r_open--;
         r_done++;
+        unit_lines[rid]--;
+        unit_total--;
       end
+    end
+    if (rsp_valid && !rsp.is_b) begin
+      unit_lines[rsp.id]++;
+      unit_total++;
     end
     if (bvalid && bready) begin
       if (write_rsp_q[bid].size() == 0) begin
@@ -633,7 +671,9 @@ module tb_up_port;
           rsp.resp <= j.req.is_error ? RESP_SLVERR : RESP_OKAY;
           rsp.len <= j.req.len;
           rsp.first_half <= j.req.first_half;
-          rsp.data <= {memory_half(j.req.line, 1'b1), memory_half(j.req.line, 1'b0)};
+          // the data path clears the data of an error response
+          rsp.data <= j.req.is_error ? '0 :
+              {memory_half(j.req.line, 1'b1), memory_half(j.req.line, 1'b0)};
           if (j.req.is_error) begin
             if (j.req.is_write) error_writes++;
             else error_reads++;
@@ -676,11 +716,14 @@ module tb_up_port;
     end
     if (r_free != ($clog2(RQ_LINES + 1))'(RQ_LINES) || b_free != ($clog2(BQ_DEPTH + 1))'(BQ_DEPTH))
       fail("space not returned");
-    if (holds == 0 || misses == 0 || error_reads == 0 || error_writes == 0 || full_lines == 0)
+    if (holds == 0 || misses == 0 || error_reads == 0 || error_writes == 0 || full_lines == 0
+        || interleaved == 0 || bypasses == 0)
       fail("a case was not reached");
     $display(
         "cycles %0d reads %0d writes %0d misses %0d held %0d error reads %0d error writes %0d full lines %0d",
         cycle, r_done, b_done, misses, holds, error_reads, error_writes, full_lines);
+    $display("  interleaved first beats %0d, first beats ahead of a waiting line %0d, in the push cycle %0d",
+             interleaved, bypasses, same_cycle);
     for (int d = 0; d <= DOMAINS; d++)
     $display("  participant %0d issues %0d", d, issues_per_domain[d]);
     if (errors == 0) $display("PASS");
