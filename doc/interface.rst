@@ -155,9 +155,8 @@ Timing
 Outside a re-key, a read hit returns its first beat at most 9 cycles after the AR handshake (cycle 0) when RREADY is
 high from cycle 0 until that beat, no older read of the same ID is waiting, and admission does not hold the request back
 (see Flow control). Beats of other IDs on R or in the R queue do not delay it. The present pipeline returns it after 8
-cycles when R and the R queue are empty, and after 9 cycles behind beats of other IDs. A hit decided within two cycles
-after a write hit waits one or two more cycles for the data array port and can take 10 or 11 cycles, which is a known
-issue. The R channel can be 100% busy with read hits.
+cycles when R and the R queue are empty, and after 9 cycles behind beats of other IDs. The R channel can be 100% busy
+with read hits.
 
 Downstream port
 ---------------
