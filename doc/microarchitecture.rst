@@ -333,7 +333,8 @@ WAIT entries of its own line, because it is the oldest of them when it replays.
 Same-ID order
 -------------
 
-Responses leave through one in-order R queue and one in-order B queue. Requests are ordered by tickets instead of
+Responses enter one R queue and one B queue in the order they are pushed, and the R queue lets a fresh response of an
+ID with nothing queued go ahead of the waiting beats (see Response queues). Requests are ordered by tickets instead of
 pointers. The upstream port gives every admitted request the slot of its ID in the order table of its direction
 (``order_slot`` in ``req_t``), and the MSHR file keeps an issue counter and a done counter per direction and slot
 (``cht_order_tickets``). A NEW request takes ``ticket = {slot, issue[slot]}`` at its first decision and the issue counter
