@@ -130,10 +130,25 @@ module cht_mshr
 
   seq_t           [           1:0][ORDER_SLOTS-1:0] issue_count;
   seq_t           [           1:0][ORDER_SLOTS-1:0] done_count;
-  logic                                             decide_write;
-  order_slot_t                                      decide_slot;
-  seq_t                                             decide_seq;
-  seq_t                                             decide_done;
+
+  // order slot of the compare stage, looked up for the decide stage
+  logic                                             compare_write;
+  order_slot_t                                      compare_slot;
+  seq_t                                             compare_issue;
+  seq_t                                             compare_done;
+  logic                                             take_match;
+  logic                                             commit_match;
+  seq_t                                             view_seq;
+  seq_t                                             view_done;
+  seq_t                                             compare_seq;
+  order_slot_t                                      view_slot_r;
+  seq_t                                             view_seq_r;
+  seq_t                                             view_done_r;
+  logic                                             view_due_r;
+  logic                                             decide_valid_r;
+  line_addr_t                                       decide_line_r;
+  logic                                             claim_nxt;
+  logic           [     MSHRS-1:0]                  claim_r;
 
   // line CAM of the compare stage, registered for the decide stage
   mshr_idx_t                                        free_first;
@@ -368,7 +383,7 @@ module cht_mshr
     due_ticket[1].is_write = serve_ticket.is_write;
     due_ticket[1].ticket.slot = serve_ticket.ticket.slot;
     due_ticket[1].ticket.seq = serve_ticket.ticket.seq + 1'b1;
-    incoming_due = (decision.ticket.seq == decide_done) ||
+    incoming_due = (decision.ticket.seq == view_done_r) ||
         (due_valid[1] && (due_ticket[1] == {decision.req.is_write, decision.ticket}));
     load_due = (load_ticket.ticket.seq == load_done) ||
         (due_valid[0] && (due_ticket[0] == load_ticket)) ||
@@ -408,7 +423,7 @@ module cht_mshr
     end
   end
 
-  assign same_line = i_decide_valid && (compare_op.req.line == decide_op.req.line);
+  assign same_line = decide_valid_r && (compare_op.req.line == decide_line_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -419,6 +434,9 @@ module cht_mshr
       cam_free_first_r  <= '0;
       cam_free_second_r <= '0;
       same_line_r       <= 1'b0;
+      claim_r           <= '0;
+      decide_valid_r    <= 1'b0;
+      decide_line_r     <= '0;
       ahead_valid_r     <= 1'b0;
       ahead_op_r        <= OP_NONE;
       ahead_kind_r      <= DEC_NONE;
@@ -431,6 +449,9 @@ module cht_mshr
       cam_free_first_r  <= free_first;
       cam_free_second_r <= free_second;
       same_line_r       <= same_line;
+      claim_r           <= line_hit & {MSHRS{claim_nxt}};
+      decide_valid_r    <= i_compare_valid;
+      decide_line_r     <= compare_op.req.line;
       ahead_valid_r     <= decision.valid;
       ahead_op_r        <= decision.op;
       ahead_kind_r      <= decision.kind;
@@ -448,12 +469,37 @@ module cht_mshr
       ((ahead_kind_r == DEC_MISS_ALLOC) || (ahead_kind_r == DEC_WAIT) ||
        (ahead_kind_r == DEC_HIT_HOLD) || (ahead_kind_r == DEC_ERR_HOLD));
 
-  assign decide_write = decide_op.req.is_write;
-  assign decide_slot = (decide_op.op == OP_REPLAY) ? decide_op.ticket.slot :
-      decide_op.req.order_slot;
-  assign decide_seq = (decide_op.op == OP_REPLAY) ? decide_op.ticket.seq :
-      issue_count[decide_write][decide_slot];
-  assign decide_done = done_count[decide_write][decide_slot];
+  // order slot of the op that decides next cycle
+  // The lookup is made at the compare stage and brought up to date with the ticket taken and the
+  // commits made at this edge, so the decide stage reads registers only.
+  assign compare_write = compare_op.req.is_write;
+  assign compare_slot = (compare_op.op == OP_REPLAY) ? compare_op.ticket.slot :
+      compare_op.req.order_slot;
+  assign compare_issue = issue_count[compare_write][compare_slot];
+  assign compare_done = done_count[compare_write][compare_slot];
+  assign take_match = take_ticket && (decision.req.is_write == compare_write) &&
+      (decision.ticket.slot == compare_slot);
+  assign commit_match = (pipe_commit && (decision.req.is_write == compare_write) &&
+                         (decision.ticket.slot == compare_slot)) ||
+      (serve_pick_valid && (serve_ticket.is_write == compare_write) &&
+       (serve_ticket.ticket.slot == compare_slot));
+  assign view_seq = compare_issue + seq_t'(take_match);
+  assign view_done = compare_done + seq_t'(commit_match);
+  assign compare_seq = (compare_op.op == OP_REPLAY) ? compare_op.ticket.seq : view_seq;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      view_slot_r <= '0;
+      view_seq_r  <= '0;
+      view_done_r <= '0;
+      view_due_r  <= 1'b0;
+    end else begin
+      view_slot_r <= compare_slot;
+      view_seq_r  <= view_seq;
+      view_done_r <= view_done;
+      view_due_r  <= compare_seq == view_done;
+    end
+  end
 
   always_comb begin
     o_view = '0;
@@ -463,23 +509,22 @@ module cht_mshr
     o_view.line_next_target = next_target[o_view.line_entry];
     o_view.wait_hit = ahead_wait || (cam_wait_hit_r && waiting[cam_wait_tail_r]);
     o_view.wait_tail = ahead_wait ? ahead_entry_r : cam_wait_tail_r;
-    o_view.next_ticket.slot = decide_slot;
-    o_view.next_ticket.seq = issue_count[decide_write][decide_slot];
-    o_view.due = decide_seq == decide_done;
+    o_view.next_ticket.slot = view_slot_r;
+    o_view.next_ticket.seq = view_seq_r;
+    o_view.due = view_due_r;
     o_view.free_entry  = (ahead_taken && (ahead_entry_r == cam_free_first_r)) ?
         cam_free_second_r : cam_free_first_r;
   end
 
   // an entry the decide stage may merge into neither fills nor closes this cycle
-  assign claim = cam_line_hit_r & {MSHRS{i_decide_valid && ((decide_op.op == OP_NEW) ||
-                                                         (decide_op.op == OP_REPLAY))}};
+  assign claim_nxt = i_compare_valid && ((compare_op.op == OP_NEW) || (compare_op.op == OP_REPLAY));
+  assign claim = claim_r;
 
   // hazards of an entry allocated at this edge
   always_comb begin
     for (int k = 0; k < WB_ENTRIES; k++) begin
-      alloc_hazard[k] = (i_wb_line_valid[k] && (wb_line[k] == decide_op.req.line)) ||
-          (i_wb_set_valid && (wb_set_idx == wb_idx_t'(k)) &&
-           (wb_set_line == decide_op.req.line));
+      alloc_hazard[k] = (i_wb_line_valid[k] && (wb_line[k] == decide_line_r)) ||
+          (i_wb_set_valid && (wb_set_idx == wb_idx_t'(k)) && (wb_set_line == decide_line_r));
     end
   end
 
@@ -628,9 +673,34 @@ module cht_mshr
   end
 
 `ifndef SYNTHESIS
-  logic             duplicate_line;
-  logic [MSHRS-1:0] line_owner;
-  logic [MSHRS-1:0] wait_owner;
+  logic                    duplicate_line;
+  logic        [MSHRS-1:0] line_owner;
+  logic        [MSHRS-1:0] wait_owner;
+  logic                    decide_write;
+  order_slot_t             decide_slot;
+  seq_t                    decide_seq;
+
+  // the registered view against a lookup at the decide stage
+  assign decide_write = decide_op.req.is_write;
+  assign decide_slot = (decide_op.op == OP_REPLAY) ? decide_op.ticket.slot :
+      decide_op.req.order_slot;
+  assign decide_seq = (decide_op.op == OP_REPLAY) ? decide_op.ticket.seq :
+      issue_count[decide_write][decide_slot];
+
+  a_decide_follows_compare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (decide_valid_r == i_decide_valid) &&
+      (!i_decide_valid || (decide_line_r == i_decide_op.req.line)));
+  a_view_ticket :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide_valid |-> (o_view.next_ticket.slot == decide_slot) &&
+      (o_view.next_ticket.seq == issue_count[decide_write][decide_slot]) &&
+      (view_done_r == done_count[decide_write][decide_slot]) &&
+      (o_view.due == (decide_seq == done_count[decide_write][decide_slot])));
+  a_view_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    claim == (cam_line_hit_r & {MSHRS{i_decide_valid &&
+      ((decide_op.op == OP_NEW) || (decide_op.op == OP_REPLAY))}}));
 
   // the forwarded view against a CAM of the live entries
   always_comb begin
