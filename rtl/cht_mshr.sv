@@ -68,6 +68,9 @@ module cht_mshr
   // The command enters the queue a cycle after the pick, behind an arbiter issue that the count
   // may not show yet, so the queue needs one slot more, and one for a command still on its way.
   localparam int unsigned QUEUE_ROOM = SERVE_ROOM + 1;
+  // The pick is made a cycle ahead of the service, on counts that miss the reservation and the
+  // command of the service in progress and one more arbiter issue, so it asks for one slot more.
+  localparam int unsigned PICK_ROOM = 1;
 
   // payloads are qualified by their valid bits, because the registers behind them are not reset
   /* verilator lint_off UNUSEDSIGNAL */
@@ -173,8 +176,11 @@ module cht_mshr
   logic                                             ahead_wait;
   logic                                             ahead_taken;
 
+  logic                                             pick_valid;
+  mshr_idx_t                                        pick_index;
   logic                                             serve_pick_valid;
   mshr_idx_t                                        serve_pick;
+  logic                                             serve_write_r;
   logic                                             release_pick_valid;
   mshr_idx_t                                        release_pick;
 
@@ -573,17 +579,26 @@ module cht_mshr
   );
 
   // target service, one due target a cycle
-  // The pick reserves response space, commits the ticket and updates the entry. Its command
-  // leaves a cycle later with the target's row.
-  assign r_space  = i_r_free >= ($clog2(RQ_LINES + 1))'(SERVE_ROOM);
-  assign b_space  = i_b_free >= ($clog2(BQ_DEPTH + 1))'(SERVE_ROOM);
-  assign dq_space = i_dq_free >= ($clog2(DQ_DEPTH + 1))'(QUEUE_ROOM + 32'(mcmd_valid_r));
+  // A target is picked a cycle ahead and served from the pick register. The service reserves
+  // response space, commits the ticket and updates the entry, and its command leaves a cycle later
+  // with the target's row.
+  assign r_space = i_r_free >= ($clog2(
+      RQ_LINES + 1
+  ))'(SERVE_ROOM + PICK_ROOM + 32'(serve_pick_valid && !serve_write_r));
+  assign b_space = i_b_free >= ($clog2(
+      BQ_DEPTH + 1
+  ))'(SERVE_ROOM + PICK_ROOM + 32'(serve_pick_valid && serve_write_r));
+  assign dq_space = i_dq_free >= ($clog2(
+      DQ_DEPTH + 1
+  ))'(QUEUE_ROOM + PICK_ROOM + 32'(mcmd_valid_r) + 32'(serve_pick_valid));
 
+  // the entry in service and a last failed-fill target the next decide stage may merge behind are
+  // left out
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      serve_candidate[e] = serve_request[e] && due[e] && dq_space &&
+      serve_candidate[e] = serve_request[e] && due[e] && dq_space && !serve_grant[e] &&
           (next_ticket[e].is_write ? b_space : r_space) &&
-          !(claim[e] && fill_error[e] && last[e]);
+          !(line_hit[e] && claim_nxt && fill_error[e] && last[e]);
     end
   end
 
@@ -593,10 +608,22 @@ module cht_mshr
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_request(serve_candidate),
-      .i_advance(serve_pick_valid),
-      .o_valid  (serve_pick_valid),
-      .o_index  (serve_pick)
+      .i_advance(pick_valid),
+      .o_valid  (pick_valid),
+      .o_index  (pick_index)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      serve_pick_valid <= 1'b0;
+      serve_pick       <= '0;
+      serve_write_r    <= 1'b0;
+    end else begin
+      serve_pick_valid <= pick_valid;
+      serve_pick       <= pick_index;
+      serve_write_r    <= next_ticket[pick_index].is_write;
+    end
+  end
 
   always_comb begin
     serve_kind = serve_ticket.is_write ? MCMD_SERVE_WRITE : MCMD_SERVE_READ;
@@ -612,8 +639,8 @@ module cht_mshr
     end
   end
 
-  assign o_rsv_r = serve_pick_valid && !serve_ticket.is_write;
-  assign o_rsv_b = serve_pick_valid && serve_ticket.is_write;
+  assign o_rsv_r = serve_pick_valid && !serve_write_r;
+  assign o_rsv_b = serve_pick_valid && serve_write_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -749,7 +776,21 @@ module cht_mshr
       done_count[serve_ticket.is_write][serve_ticket.ticket.slot]);
   a_serve_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    serve_pick_valid |-> dq_space && (serve_ticket.is_write ? b_space : r_space));
+    serve_pick_valid |->
+      (i_dq_free >= ($clog2(
+      DQ_DEPTH + 1
+  ))'(QUEUE_ROOM + 32'(mcmd_valid_r))) && (serve_write_r ? (i_b_free >= ($clog2(
+      BQ_DEPTH + 1
+  ))'(SERVE_ROOM)) : (i_r_free >= ($clog2(
+      RQ_LINES + 1
+  ))'(SERVE_ROOM))));
+  a_serve_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    serve_pick_valid |-> serve_write_r == serve_ticket.is_write);
+  a_serve_still_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    serve_pick_valid |-> serve_request[serve_pick] && due[serve_pick] &&
+      !(claim[serve_pick] && fill_error[serve_pick] && last[serve_pick]));
   a_decide_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     target_write |-> i_decide_valid && (decision.ticket.slot == decide_slot) &&

@@ -208,6 +208,11 @@ module tb_cht_mshr;
   bit         pick_commit_write;
   order_slot_t pick_commit_slot;
 
+  // levels the free counts move towards
+  int         r_free_goal;
+  int         b_free_goal;
+  int         dq_free_goal;
+
   // knobs
   bit         generate_random = 1'b0;
   int         fill_error_pct = 6;
@@ -885,14 +890,16 @@ module tb_cht_mshr;
         wb_clr_idx   = wb_idx_t'(k);
       end
     end
+    // The counts rise at once and fall by one a cycle at most, as one arbiter issue a cycle
+    // takes space from them.
     if (cycle % 8 == 0) begin
-      r_free = ($clog2(RQ_LINES + 1))
-          '(chance(75) != 0 ? $urandom_range(RQ_LINES, 2) : $urandom_range(1, 0));
-      b_free = ($clog2(BQ_DEPTH + 1))
-          '(chance(75) != 0 ? $urandom_range(BQ_DEPTH, 2) : $urandom_range(1, 0));
-      dq_free = ($clog2(DQ_DEPTH + 1))
-          '(chance(85) != 0 ? $urandom_range(DQ_DEPTH, 2) : $urandom_range(1, 0));
+      r_free_goal = chance(75) != 0 ? $urandom_range(RQ_LINES, 2) : $urandom_range(1, 0);
+      b_free_goal = chance(75) != 0 ? $urandom_range(BQ_DEPTH, 2) : $urandom_range(1, 0);
+      dq_free_goal = chance(85) != 0 ? $urandom_range(DQ_DEPTH, 2) : $urandom_range(1, 0);
     end
+    r_free = ($clog2(RQ_LINES + 1))'(step_free(int'(r_free), r_free_goal));
+    b_free = ($clog2(BQ_DEPTH + 1))'(step_free(int'(b_free), b_free_goal));
+    dq_free = ($clog2(DQ_DEPTH + 1))'(step_free(int'(dq_free), dq_free_goal));
     arready = chance(70) != 0;
     walk_step();
 
@@ -973,6 +980,10 @@ module tb_cht_mshr;
       random_request();
     end
   endtask
+
+  function automatic int step_free(input int count, input int goal);
+    return (goal >= count) ? goal : count - 1;
+  endfunction
 
   // walker stand-in: old lines leave one by one, the walk ends on an idle pipeline
   task automatic walk_step();
