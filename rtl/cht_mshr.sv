@@ -141,16 +141,21 @@ module cht_mshr
   seq_t                                             compare_done;
   logic                                             take_match;
   logic                                             commit_match;
-  seq_t                                             view_seq;
-  seq_t                                             view_done;
+  logic                                             compare_replay;
   seq_t                                             compare_seq;
+  logic                                             seq_step;
+  logic                                             due_nxt;
   order_slot_t                                      view_slot_r;
-  seq_t                                             view_seq_r;
-  seq_t                                             view_done_r;
+  seq_t                                             view_issue_r;
+  logic                                             view_take_r;
+  seq_t                                             view_done_base_r;
+  logic                                             view_commit_r;
+  seq_t                                             view_done;
   logic                                             view_due_r;
   logic                                             decide_valid_r;
   line_addr_t                                       decide_line_r;
   logic                                             claim_nxt;
+  logic                                             wb_coming;
   logic           [     MSHRS-1:0]                  claim_r;
 
   // line CAM of the compare stage, registered for the decide stage
@@ -389,7 +394,7 @@ module cht_mshr
     due_ticket[1].is_write = serve_ticket.is_write;
     due_ticket[1].ticket.slot = serve_ticket.ticket.slot;
     due_ticket[1].ticket.seq = serve_ticket.ticket.seq + 1'b1;
-    incoming_due = (decision.ticket.seq == view_done_r) ||
+    incoming_due = (decision.ticket.seq == view_done) ||
         (due_valid[1] && (due_ticket[1] == {decision.req.is_write, decision.ticket}));
     load_due = (load_ticket.ticket.seq == load_done) ||
         (due_valid[0] && (due_ticket[0] == load_ticket)) ||
@@ -489,23 +494,41 @@ module cht_mshr
                          (decision.ticket.slot == compare_slot)) ||
       (serve_pick_valid && (serve_ticket.is_write == compare_write) &&
        (serve_ticket.ticket.slot == compare_slot));
-  assign view_seq = compare_issue + seq_t'(take_match);
-  assign view_done = compare_done + seq_t'(commit_match);
-  assign compare_seq = (compare_op.op == OP_REPLAY) ? compare_op.ticket.seq : view_seq;
+  // the due compare is made for each way the two counts can move, to keep the adders off the
+  // paths of the late matches
+  assign compare_replay = compare_op.op == OP_REPLAY;
+  assign compare_seq = compare_replay ? compare_op.ticket.seq : compare_issue;
+  assign seq_step = take_match && !compare_replay;
+
+  always_comb begin
+    if (seq_step == commit_match) begin
+      due_nxt = compare_seq == compare_done;
+    end else if (seq_step) begin
+      due_nxt = compare_seq + 1'b1 == compare_done;
+    end else begin
+      due_nxt = compare_seq == compare_done + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      view_slot_r <= '0;
-      view_seq_r  <= '0;
-      view_done_r <= '0;
-      view_due_r  <= 1'b0;
+      view_slot_r      <= '0;
+      view_issue_r     <= '0;
+      view_take_r      <= 1'b0;
+      view_done_base_r <= '0;
+      view_commit_r    <= 1'b0;
+      view_due_r       <= 1'b0;
     end else begin
-      view_slot_r <= compare_slot;
-      view_seq_r  <= view_seq;
-      view_done_r <= view_done;
-      view_due_r  <= compare_seq == view_done;
+      view_slot_r      <= compare_slot;
+      view_issue_r     <= compare_issue;
+      view_take_r      <= take_match;
+      view_done_base_r <= compare_done;
+      view_commit_r    <= commit_match;
+      view_due_r       <= due_nxt;
     end
   end
+
+  assign view_done = view_done_base_r + seq_t'(view_commit_r);
 
   always_comb begin
     o_view = '0;
@@ -516,7 +539,7 @@ module cht_mshr
     o_view.wait_hit = ahead_wait || (cam_wait_hit_r && waiting[cam_wait_tail_r]);
     o_view.wait_tail = ahead_wait ? ahead_entry_r : cam_wait_tail_r;
     o_view.next_ticket.slot = view_slot_r;
-    o_view.next_ticket.seq = view_seq_r;
+    o_view.next_ticket.seq = view_issue_r + seq_t'(view_take_r);
     o_view.due = view_due_r;
     o_view.free_entry  = (ahead_taken && (ahead_entry_r == cam_free_first_r)) ?
         cam_free_second_r : cam_free_first_r;
@@ -542,6 +565,12 @@ module cht_mshr
   assign serve_end_valid = serve_pick_valid && !held[serve_pick] && fill_error[serve_pick] &&
       last[serve_pick];
 
+  // a writeback entry is allocated at the edge after a decision that writes a line back
+  assign wb_coming = decision.valid &&
+      ((((decision.kind == DEC_FILL) || (decision.kind == DEC_WALK)) && decision.victim_valid &&
+        decision.victim_dirty) ||
+       ((decision.kind == DEC_FILL_BYPASS) && (decision.victim_dirty || decision.line_dirty)));
+
   // downstream reads, fill and replay offers
   cht_mshr_offer u_offer (
       .i_clk            (i_clk),
@@ -554,6 +583,8 @@ module cht_mshr
       .i_fill_request   (fill_request),
       .i_replay_request (replay_request),
       .i_claim          (claim),
+      .i_claim_next     (line_hit & {MSHRS{claim_nxt}}),
+      .i_wb_coming      (wb_coming),
       .i_is_probe       (is_probe),
       .i_owner          (owner),
       .i_dirty          (dirty),
@@ -722,7 +753,7 @@ module cht_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_decide_valid |-> (o_view.next_ticket.slot == decide_slot) &&
       (o_view.next_ticket.seq == issue_count[decide_write][decide_slot]) &&
-      (view_done_r == done_count[decide_write][decide_slot]) &&
+      (view_done == done_count[decide_write][decide_slot]) &&
       (o_view.due == (decide_seq == done_count[decide_write][decide_slot])));
   a_view_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -784,6 +815,8 @@ module cht_mshr
   ))'(SERVE_ROOM)) : (i_r_free >= ($clog2(
       RQ_LINES + 1
   ))'(SERVE_ROOM))));
+  a_wb_set_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_set_valid |-> $past(wb_coming));
   a_serve_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     serve_pick_valid |-> serve_write_r == serve_ticket.is_write);

@@ -188,7 +188,7 @@ module cht_mshr_entry
     serve_event    = 1'b0;
 
     // walk end
-    if ((state_r == ST_PROBE) && !issued_r && !i_walking) begin
+    if ((state_r == ST_PROBE) && !issued_r && !i_walking && !i_replay_grant) begin
       state_nxt = data_ready_r ? ST_READY : ST_MISS;
     end
 

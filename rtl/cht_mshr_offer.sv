@@ -15,6 +15,8 @@ module cht_mshr_offer
     input logic       [MSHRS-1:0] i_fill_request,
     input logic       [MSHRS-1:0] i_replay_request,
     input logic       [MSHRS-1:0] i_claim,
+    input logic       [MSHRS-1:0] i_claim_next,
+    input logic                   i_wb_coming,
     input logic       [MSHRS-1:0] i_is_probe,
     input owner_t     [MSHRS-1:0] i_owner,
     input logic       [MSHRS-1:0] i_dirty,
@@ -54,7 +56,9 @@ module cht_mshr_offer
   logic       [MSHRS-1:0] ar_grant;
   logic       [MSHRS-1:0] fill_grant;
   logic       [MSHRS-1:0] replay_grant;
+  logic       [MSHRS-1:0] fill_ready;
   logic       [MSHRS-1:0] fill_candidate;
+  logic       [MSHRS-1:0] replay_ready;
   logic       [MSHRS-1:0] replay_candidate;
 
   logic                   ar_pick_valid;
@@ -136,12 +140,15 @@ module cht_mshr_offer
   assign o_m_arburst = BURST_INCR;
 
   // fill requests
-  // The line is read in the cycle of the pick, so an entry is offered a cycle after its pick. The
-  // offer is withheld in every cycle in which the decide stage may merge into the entry.
-  assign fill_load = !o_fill_valid || i_fill_issue;
+  // The offer is a register, so an entry is offered from the cycle after its pick while it still
+  // asks in that cycle. It is withheld while the decide stage may merge into the entry, now or in
+  // the next cycle, and in the cycle after a decision that allocates a writeback entry, because the
+  // line of that writeback is announced too late to be compared.
+  assign fill_load = !fill_offer_valid_r || i_fill_issue;
 
   always_comb begin
-    fill_candidate = i_fill_request & ~i_claim;
+    fill_ready = i_fill_request & ~i_claim & ~i_claim_next & ~fill_grant & {MSHRS{!i_wb_coming}};
+    fill_candidate = fill_ready;
     if (fill_offer_valid_r) begin
       fill_candidate[fill_offer_r] = 1'b0;
     end
@@ -167,6 +174,8 @@ module cht_mshr_offer
     end else if (fill_load) begin
       fill_offer_valid_r <= fill_pick_valid;
       fill_offer_r       <= fill_pick;
+    end else begin
+      fill_offer_valid_r <= fill_ready[fill_offer_r];
     end
   end
 
@@ -184,7 +193,7 @@ module cht_mshr_offer
   );
 
   always_comb begin
-    o_fill_valid = fill_offer_valid_r && i_fill_request[fill_offer_r] && !i_claim[fill_offer_r];
+    o_fill_valid = fill_offer_valid_r;
     o_fill_op = '0;
     o_fill_op.entry = fill_offer_r;
     o_fill_op.req.line = fill_line;
@@ -196,12 +205,14 @@ module cht_mshr_offer
   end
 
   // replay and probe requests
-  // The head row is read in the cycle of the pick, so an entry is offered a cycle after its pick
-  // and stays offered while it asks.
-  assign replay_load = !o_replay_valid || i_replay_issue;
+  // The offer is a register, so an entry is offered from the cycle after its pick and stays
+  // offered while it asks. A probe offer can outlast the walk by a cycle, and the entry keeps a
+  // probe issued in that cycle.
+  assign replay_load = !offer_valid_r || i_replay_issue;
 
   always_comb begin
-    replay_candidate = i_replay_request;
+    replay_ready = i_replay_request & ~replay_grant;
+    replay_candidate = replay_ready;
     if (offer_valid_r) begin
       replay_candidate[offer_entry_r] = 1'b0;
     end
@@ -227,6 +238,8 @@ module cht_mshr_offer
     end else if (replay_load) begin
       offer_valid_r <= replay_pick_valid;
       offer_entry_r <= replay_pick;
+    end else begin
+      offer_valid_r <= replay_ready[offer_entry_r];
     end
   end
 
@@ -244,7 +257,7 @@ module cht_mshr_offer
   );
 
   always_comb begin
-    o_replay_valid       = offer_valid_r && i_replay_request[offer_entry_r];
+    o_replay_valid       = offer_valid_r;
     o_replay_is_probe    = i_is_probe[offer_entry_r];
     o_replay_op          = '0;
     o_replay_op.entry    = offer_entry_r;
@@ -285,6 +298,12 @@ module cht_mshr_offer
   a_fill_no_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill_issue |-> !i_hazard[fill_offer_r]);
+  a_fill_offer_asks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_valid |-> i_fill_request[fill_offer_r] && !i_claim[fill_offer_r]);
+  a_replay_offer_asks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_replay_valid |-> i_replay_request[offer_entry_r] || i_is_probe[offer_entry_r]);
 
   // the read rows against a copy of the heads kept in flops
   mshr_target_t [MSHRS-1:0] shadow_r;
@@ -322,8 +341,7 @@ module cht_mshr_offer
   a_ar_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_arvalid |-> ar_line == ar_expect_r);
   a_replay_offer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_replay_issue |-> offer_valid_r && i_replay_request[offer_entry_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay_issue |-> offer_valid_r);
 `endif
 
 endmodule

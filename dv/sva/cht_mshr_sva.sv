@@ -238,6 +238,23 @@ module cht_mshr_sva
 
   // The writeback buffer announces each writeback once and clears it at its B, and its line
   // table lists exactly the announced ones. Its own checker proves this.
+  // The writeback entry of a decision that evicts a dirty line is allocated at the next edge, and
+  // the fill offer relies on it.
+  logic wb_announced_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_announced_r <= 1'b0;
+    end else begin
+      wb_announced_r <= i_dec.valid &&
+          ((((i_dec.kind == DEC_FILL) || (i_dec.kind == DEC_WALK)) && i_dec.victim_valid &&
+            i_dec.victim_dirty) ||
+           ((i_dec.kind == DEC_FILL_BYPASS) && (i_dec.victim_dirty || i_dec.line_dirty)));
+    end
+  end
+
+  m_wb_set_announced :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_wb_set_valid || wb_announced_r);
   m_wb_set_idle :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_wb_set_valid || !wb_out_r[i_wb_set_idx]);

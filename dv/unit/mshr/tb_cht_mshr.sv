@@ -208,6 +208,14 @@ module tb_cht_mshr;
   bit         pick_commit_write;
   order_slot_t pick_commit_slot;
 
+  // writeback allocated at the next edge, announced by this cycle's decision
+  bit         wb_announced;
+  line_addr_t wb_announced_line;
+
+  // a probe offer may outlast the walk by a cycle
+  int         walk_end_cycle = -1;
+  bit         probe_late             [      MSHRS];
+
   // levels the free counts move towards
   int         r_free_goal;
   int         b_free_goal;
@@ -698,7 +706,9 @@ module tb_cht_mshr;
       issue_op.req = replay_op.req;
       issue_op.ticket = replay_op.ticket;
       if (replay_is_probe) begin
-        if (e_state[e] != E_LINE || e_probe[e] != P_PENDING || !walking) begin
+        if (e_state[e] != E_LINE ||
+            !((e_probe[e] == P_PENDING && walking) ||
+              (e_probe[e] == P_DONE && probe_late[e] && cycle == walk_end_cycle))) begin
           fail($sformatf("probe requested for entry %0d", e));
         end
         if (replay_op.req.line != e_line[e]) begin
@@ -870,17 +880,18 @@ module tb_cht_mshr;
     wb_set_valid = 1'b0;
     wb_set_idx   = '0;
     wb_set_line  = '0;
-    if (wb_events.size() > 0 && wb_events[0].due <= cycle) begin
+    if (wb_announced) begin
       for (int k = 0; k < WB_ENTRIES; k++) begin
         if (!tb_wb_valid[k] && !wb_set_valid) begin
           wb_set_valid = 1'b1;
           wb_set_idx   = wb_idx_t'(k);
-          wb_set_line  = wb_events[0].line;
+          wb_set_line  = wb_announced_line;
         end
       end
-      if (wb_set_valid) begin
-        void'(wb_events.pop_front());
+      if (!wb_set_valid) begin
+        fail("announced writeback without a free entry");
       end
+      wb_announced = 1'b0;
     end
     wb_clr_valid = 1'b0;
     wb_clr_idx   = '0;
@@ -935,6 +946,7 @@ module tb_cht_mshr;
     if (decide_valid) begin
       decide();
     end
+    announce_writeback();
     pick_rsv_r = rsv_r;
     pick_rsv_b = rsv_b;
     pick_r_free = int'(r_free);
@@ -981,6 +993,36 @@ module tb_cht_mshr;
     end
   endtask
 
+  // A writeback entry is allocated at the edge after a decision that evicts a dirty line, so a due
+  // writeback rides on a FILL decision or on a WALK decision in a cycle without one.
+  task automatic announce_writeback();
+    bit free_entry_seen;
+    free_entry_seen = 1'b0;
+    for (int k = 0; k < WB_ENTRIES; k++) begin
+      if (!tb_wb_valid[k]) begin
+        free_entry_seen = 1'b1;
+      end
+    end
+    if (wb_events.size() == 0 || wb_events[0].due > cycle || !free_entry_seen) begin
+      return;
+    end
+    if (dec_nxt.valid && dec_nxt.kind == DEC_FILL) begin
+      dec_nxt.victim_valid = 1'b1;
+      dec_nxt.victim_dirty = 1'b1;
+    end else if (!dec_nxt.valid) begin
+      dec_nxt.valid = 1'b1;
+      dec_nxt.kind = DEC_WALK;
+      dec_nxt.op = OP_WALK;
+      dec_nxt.victim_valid = 1'b1;
+      dec_nxt.victim_dirty = 1'b1;
+    end else begin
+      return;
+    end
+    wb_announced = 1'b1;
+    wb_announced_line = wb_events[0].line;
+    void'(wb_events.pop_front());
+  endtask
+
   function automatic int step_free(input int count, input int goal);
     return (goal >= count) ? goal : count - 1;
   endfunction
@@ -1023,7 +1065,9 @@ module tb_cht_mshr;
     end
     if (old_cache.num() == 0 && !probe_in_flight) begin
       walking = 1'b0;
+      walk_end_cycle = cycle;
       for (int e = 0; e < MSHRS; e++) begin
+        probe_late[e] = e_probe[e] == P_PENDING;
         if (e_probe[e] == P_PENDING) begin
           e_probe[e] = P_DONE;
         end
