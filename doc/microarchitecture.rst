@@ -223,11 +223,14 @@ writeback     ``wb_free > o_rsv_wb``
 data command  ``dq_free > o_issue``
 ============= ============================================================================
 
-The MSHR file reserves response space for target service only when the free count is at least 3. That covers its own
-reservation, an arbiter reservation in the same cycle and the arbiter reservation still on its way, so both can reserve
-in one cycle without a combinational handshake. Its command reaches the data command queue a cycle after the
-reservation, behind an arbiter issue that the count may not show yet, so it needs at least 4 free command slots, and 5
-while the command of its previous pick is arriving. The decision of stage 5 reaches the arbiter only
+The MSHR file reserves response space for target service only when the free count is at least 3 in the cycle of the
+reservation. That covers its own reservation, an arbiter reservation in the same cycle and the arbiter reservation still
+on its way, so both can reserve in one cycle without a combinational handshake. Its command reaches the data command
+queue a cycle after the reservation, behind an arbiter issue that the count may not show yet, so it needs at least 4
+free command slots, and 5 while the command of the previous service is arriving. The service is picked a cycle ahead on
+the counts of the pick cycle, so the pick asks for one more of each, for the arbiter issue of the pick cycle, and one
+more again for a service in the pick cycle in the same direction or, for command slots, for any service in the pick
+cycle. The service then reserves from a register. The decision of stage 5 reaches the arbiter only
 through registers (MSHR entry state, credit counts and the admission counters).
 
 No op issues while ``i_hold`` is set. No op issues in the cycle three after a FILL, because the FILL writes its tag row
@@ -386,7 +389,8 @@ the ticket one above the committed one. The pipeline's commit and the file's com
 ticket, and an entry whose next target holds it sets its flag. A target that becomes the next one is looked up once,
 with the commits of the same cycle taken into account. A target written by the decision uses the decide stage's
 lookup of the op's slot. The ticket behind a served target arrives from the ticket RAM a cycle after the pick and is
-looked up then, so the entry is not due in that cycle and serves at most one target every other cycle. In simulation an
+looked up then, so the entry is not due in that cycle. With the pick a cycle ahead of the service, one entry serves at
+most one target every third cycle. In simulation an
 assertion (``a_due_flag``) compares every flag with a lookup of the done counters.
 
 View at the decide stage
@@ -403,22 +407,33 @@ results before it uses them:
   it), and its accepts flag and next target index are read from the entry at the decide stage.
 * The WAIT tail that the CAM found must still be in WAIT.
 
-The issue and done counters of the op's order slot are read at the decide stage. The corrected view equals a CAM of the live
-entries in the decide cycle, which an assertion (``a_view_line``, ``a_view_wait``) checks in every simulation.
+The issue and done counters of the op's order slot are also read at the compare stage. The ticket taken and the commits
+made at the end of that cycle (by the decision one ahead and by the target service) are added, and the due flag is
+compared for each way the two counts can move, so the ticket, the due flag and the done count of the view are registers.
+The view has no path from an input of the file. The corrected view equals a CAM of the live entries and a lookup of the
+counters in the decide cycle, which assertions (``a_view_line``, ``a_view_wait``, ``a_view_ticket``) check in every
+simulation.
 
 Targets are served from the fill buffer before the FILL, one at a time, each when it is due and its response space and a
 command slot are reserved: a read target returns the fill buffer line, a write target merges its bytes into it.
-Service takes two cycles. In the pick cycle the service picker chooses a due target, and the file reserves its R or B
-space, commits its ticket, advances the entry and reads the target's row. The command (``o_mcmd``) leaves in the next
-cycle with the fields of the row, and without the line address, because the data path finds the fill buffer slot by
-entry. The data path queues it ahead of the decision of its cycle, so a request of the same ID that the commit made due
+Service takes three cycles. In the pick cycle the service picker chooses a due target whose response space and command
+slot are available (see the credit rules above), and registers it. The entry in service is left out, and so is the last
+target of a failed fill while the op at the compare stage, which will be at the decide stage in the service cycle, has
+the entry's line. In the service cycle the file reserves the R or B space, commits the ticket, advances the entry and
+reads the target's row, all from the pick register. The command (``o_mcmd``) leaves in the next cycle with the fields of
+the row, and without the line address, because the data path finds the fill buffer slot by entry. The data path queues it ahead of the decision of its cycle, so a request of the same ID that the commit made due
 still responds after it. A held entry that is not due is not offered to the picker, so it never blocks a due target of
 its ID in another entry.
 
 The replay and FILL pickers read the head row or the line in the pick cycle and offer the entry to the arbiter a cycle
-later. An offer stays on its entry while the entry asks, and the picker chooses the next offer among the other
-requesters. A FILL offer is withheld in the cycles in which the decide stage may merge into its entry, as the FILL
-request is. The AR pick reads the line from the AR line RAM, whose read data holds ``ARADDR`` while AR waits. A fill
+later. The offers are registers. An offer is loaded, or kept on its entry, only when the entry will still ask in the
+next cycle, and the picker chooses the next offer among the other requesters. A FILL offer is withheld in the cycles in
+which the decide stage may merge into its entry, as the FILL request is, and the offer register also leaves out an entry
+that the op at the compare stage has in its line CAM. It is withheld for every entry in the cycle after a decision that
+allocates a writeback entry (a FILL or WALK that evicts a dirty victim, or a dirty FILL_BYPASS), because the line of
+that writeback is announced in the cycle of the offer and is compared only then. A probe offer is loaded while the walk
+runs and can outlast it by one cycle. An entry whose PROBE_OLD issues in the cycle the walk ends stays in PROBE, and the
+probe then misses. The AR pick reads the line from the AR line RAM, whose read data holds ``ARADDR`` while AR waits. A fill
 answered with an error serves every target with SLVERR and frees the entry without a FILL. After the last target the entry
 requests a FILL carrying its dirty bit (a write merged or a dirty line moved in by PROBE_OLD). The FILL reserves no
 response space.
@@ -439,7 +454,9 @@ Writeback hazards
 An entry neither issues its memory read nor requests its FILL while a writeback of its line is waiting for its B
 response. The MSHR file compares a new entry's line with the writeback lines that are known, and compares every writeback
 line when it becomes known (``wb_set``) with its live entries, including one allocated at the same edge. A hazard clears
-with ``wb_clr`` of that writeback entry.
+with ``wb_clr`` of that writeback entry. The FILL offer relies on ``wb_set`` arriving exactly one cycle after the
+decision that allocates the writeback entry, which the bound checker assumes (``m_wb_set_announced``) and the file
+asserts.
 
 Downstream reads
 ~~~~~~~~~~~~~~~~

@@ -130,6 +130,9 @@ module cht_mshr
   logic           [     MSHRS-1:0]                  serve_candidate;
 
   logic           [WB_ENTRIES-1:0]                  alloc_hazard;
+  logic           [     MSHRS-1:0]                  dec_on_entry;
+  logic           [     MSHRS-1:0]                  dec_on_source;
+  logic           [     MSHRS-1:0]                  dec_on_pred;
 
   seq_t           [           1:0][ORDER_SLOTS-1:0] issue_count;
   seq_t           [           1:0][ORDER_SLOTS-1:0] done_count;
@@ -236,6 +239,15 @@ module cht_mshr
     end
   end
 
+  // entries named by the decision, decoded once for the file
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      dec_on_entry[e]  = decision.valid && (decision.entry == mshr_idx_t'(e));
+      dec_on_source[e] = decision.valid && (decision.src_entry == mshr_idx_t'(e));
+      dec_on_pred[e]   = decision.wait_pred == mshr_idx_t'(e);
+    end
+  end
+
   // entries
   for (genvar e = 0; e < MSHRS; e++) begin : g_entry
     cht_mshr_entry #(
@@ -247,6 +259,9 @@ module cht_mshr
         .i_compare_line    (compare_op.req.line),
         .i_dec_nxt         (decision),
         .i_alloc_hazard    (alloc_hazard),
+        .i_dec_on_entry    (dec_on_entry[e]),
+        .i_dec_on_source   (dec_on_source[e]),
+        .i_dec_on_pred     (dec_on_pred[e]),
         .i_wb_set_valid    (i_wb_set_valid),
         .i_wb_set_idx      (wb_set_idx),
         .i_wb_set_line     (wb_set_line),
@@ -314,12 +329,15 @@ module cht_mshr
       .i_take_valid       (take_ticket),
       .i_take_write       (decision.req.is_write),
       .i_take_slot        (decision.ticket.slot),
+      .i_take_seq         (decision.ticket.seq),
       .i_pipe_commit_valid(pipe_commit),
       .i_pipe_commit_write(decision.req.is_write),
       .i_pipe_commit_slot (decision.ticket.slot),
+      .i_pipe_commit_seq  (decision.ticket.seq),
       .i_mshr_commit_valid(serve_pick_valid),
       .i_mshr_commit_write(serve_ticket.is_write),
       .i_mshr_commit_slot (serve_ticket.ticket.slot),
+      .i_mshr_commit_seq  (serve_ticket.ticket.seq),
       .o_issue            (issue_count),
       .o_done             (done_count)
   );
@@ -343,7 +361,7 @@ module cht_mshr
     incoming.wdb_slot   = decision.req.wdb_slot;
     incoming.ticket     = decision.ticket;
     for (int e = 0; e < MSHRS; e++) begin
-      entry_write[e] = target_write && (decision.entry == mshr_idx_t'(e));
+      entry_write[e] = target_write && dec_on_entry[e];
     end
   end
 

@@ -15,6 +15,11 @@ module cht_mshr_entry
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [WB_ENTRIES-1:0] i_alloc_hazard,
 
+    // decision on this entry, from its source entry, and naming it as predecessor
+    input logic i_dec_on_entry,
+    input logic i_dec_on_source,
+    input logic i_dec_on_pred,
+
     // writeback hazards
     input logic       i_wb_set_valid,
     input wb_idx_t    i_wb_set_idx,
@@ -162,8 +167,8 @@ module cht_mshr_entry
   assign wb_set_hit = i_wb_set_valid && live && (line_r == i_wb_set_line);
 
   // decision decode
-  assign on_entry = i_dec_nxt.valid && (i_dec_nxt.entry == SELF);
-  assign on_source = i_dec_nxt.valid && (i_dec_nxt.src_entry == SELF);
+  assign on_entry = i_dec_on_entry;
+  assign on_source = i_dec_on_source;
   assign replay = i_dec_nxt.op == OP_REPLAY;
   assign full_write = i_dec_nxt.req.is_write && i_dec_nxt.req.full_line;
 
@@ -279,7 +284,7 @@ module cht_mshr_entry
             pred_wait_nxt = i_dec_nxt.wait_on_wait;
             wake_nxt      = 1'b0;
             issued_nxt    = 1'b0;
-          end else if (!replay && i_dec_nxt.wait_on_wait && (i_dec_nxt.wait_pred == SELF)) begin
+          end else if (!replay && i_dec_nxt.wait_on_wait && i_dec_on_pred) begin
             tail_nxt = 1'b0;
           end
         end
@@ -476,6 +481,11 @@ module cht_mshr_entry
   assign o_loading = loading_r;
 
 `ifndef SYNTHESIS
+  a_dec_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_dec_on_entry == (i_dec_nxt.valid && (i_dec_nxt.entry == SELF))) &&
+      (i_dec_on_source == (i_dec_nxt.valid && (i_dec_nxt.src_entry == SELF))) &&
+      (!i_dec_nxt.valid || (i_dec_on_pred == (i_dec_nxt.wait_pred == SELF))));
   a_alloc_from_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     on_entry && !replay && (i_dec_nxt.op == OP_NEW) &&

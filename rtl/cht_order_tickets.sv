@@ -6,18 +6,30 @@ module cht_order_tickets
     input  logic                               i_take_valid,
     input  logic                               i_take_write,
     input  order_slot_t                        i_take_slot,
+    input  seq_t                               i_take_seq,
     input  logic                               i_pipe_commit_valid,
     input  logic                               i_pipe_commit_write,
     input  order_slot_t                        i_pipe_commit_slot,
+    input  seq_t                               i_pipe_commit_seq,
     input  logic                               i_mshr_commit_valid,
     input  logic                               i_mshr_commit_write,
     input  order_slot_t                        i_mshr_commit_slot,
+    input  seq_t                               i_mshr_commit_seq,
     output seq_t        [1:0][ORDER_SLOTS-1:0] o_issue,
     output seq_t        [1:0][ORDER_SLOTS-1:0] o_done
 );
 
   seq_t [1:0][ORDER_SLOTS-1:0] issue_r;
   seq_t [1:0][ORDER_SLOTS-1:0] done_r;
+  seq_t                        take_next;
+  seq_t                        pipe_commit_next;
+  seq_t                        mshr_commit_next;
+
+  // A ticket is taken at the issue count of its slot and committed at the done count, so the
+  // counter that moves loads the ticket plus one, and one adder serves every counter of a port.
+  assign take_next        = i_take_seq + 1'b1;
+  assign pipe_commit_next = i_pipe_commit_seq + 1'b1;
+  assign mshr_commit_next = i_mshr_commit_seq + 1'b1;
 
   // counters are never cleared, so a reused slot carries on from issue == done
   always_ff @(posedge i_clk) begin
@@ -28,13 +40,14 @@ module cht_order_tickets
       for (int w = 0; w < 2; w++) begin
         for (int s = 0; s < ORDER_SLOTS; s++) begin
           if (i_take_valid && (i_take_write == w[0]) && (i_take_slot == order_slot_t'(s))) begin
-            issue_r[w][s] <= issue_r[w][s] + 1'b1;
+            issue_r[w][s] <= take_next;
           end
-          if ((i_pipe_commit_valid && (i_pipe_commit_write == w[0]) &&
-               (i_pipe_commit_slot == order_slot_t'(s))) ||
-              (i_mshr_commit_valid && (i_mshr_commit_write == w[0]) &&
-               (i_mshr_commit_slot == order_slot_t'(s)))) begin
-            done_r[w][s] <= done_r[w][s] + 1'b1;
+          if (i_pipe_commit_valid && (i_pipe_commit_write == w[0]) &&
+              (i_pipe_commit_slot == order_slot_t'(s))) begin
+            done_r[w][s] <= pipe_commit_next;
+          end else if (i_mshr_commit_valid && (i_mshr_commit_write == w[0]) &&
+                       (i_mshr_commit_slot == order_slot_t'(s))) begin
+            done_r[w][s] <= mshr_commit_next;
           end
         end
       end
@@ -45,6 +58,15 @@ module cht_order_tickets
   assign o_done  = done_r;
 
 `ifndef SYNTHESIS
+  a_take_at_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take_valid |-> i_take_seq == issue_r[i_take_write][i_take_slot]);
+  a_pipe_commit_at_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pipe_commit_valid |-> i_pipe_commit_seq == done_r[i_pipe_commit_write][i_pipe_commit_slot]);
+  a_mshr_commit_at_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mshr_commit_valid |-> i_mshr_commit_seq == done_r[i_mshr_commit_write][i_mshr_commit_slot]);
   a_take_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_take_valid |-> 32'(i_take_slot) < ORDER_SLOTS);
