@@ -191,6 +191,11 @@ module cht_mshr
   logic                                             serve_write_r;
   logic                                             release_pick_valid;
   mshr_idx_t                                        release_pick;
+  logic                                             release_valid_r;
+  mshr_idx_t                                        release_entry_r;
+  logic                                             release_error_r;
+  owner_t                                           release_domain_r;
+  logic                                             wb_coming_r;
 
   // target rows
   logic                                             target_write;
@@ -263,6 +268,7 @@ module cht_mshr
         .i_dec_on_source   (dec_on_source[e]),
         .i_dec_on_pred     (dec_on_pred[e]),
         .i_wb_set_valid    (i_wb_set_valid),
+        .i_wb_block        (wb_coming_r),
         .i_wb_set_idx      (wb_set_idx),
         .i_wb_set_line     (wb_set_line),
         .i_wb_clr_valid    (i_wb_clr_valid),
@@ -589,6 +595,16 @@ module cht_mshr
         decision.victim_dirty) ||
        ((decision.kind == DEC_FILL_BYPASS) && (decision.victim_dirty || decision.line_dirty)));
 
+  // No memory read or FILL is picked in the cycle of a writeback's announcement, so the line
+  // compare stays off the pickers' paths.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_coming_r <= 1'b0;
+    end else begin
+      wb_coming_r <= wb_coming;
+    end
+  end
+
   // downstream reads, fill and replay offers
   cht_mshr_offer u_offer (
       .i_clk            (i_clk),
@@ -732,19 +748,34 @@ module cht_mshr
   ) u_release_pick (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_request(release_request),
+      .i_request(release_request & ~release_grant),
       .i_advance(release_pick_valid),
       .o_valid  (release_pick_valid),
       .o_index  (release_pick)
   );
 
-  assign o_release_valid  = release_pick_valid;
-  assign o_release_domain = token_domain[release_pick];
-  assign o_release_error  = head_error[release_pick];
+  // the release leaves from registers and frees its entry a cycle after the pick
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_valid_r  <= 1'b0;
+      release_entry_r  <= '0;
+      release_error_r  <= 1'b0;
+      release_domain_r <= '0;
+    end else begin
+      release_valid_r  <= release_pick_valid;
+      release_entry_r  <= release_pick;
+      release_error_r  <= head_error[release_pick];
+      release_domain_r <= token_domain[release_pick];
+    end
+  end
+
+  assign o_release_valid  = release_valid_r;
+  assign o_release_domain = release_domain_r;
+  assign o_release_error  = release_error_r;
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      release_grant[e] = release_pick_valid && (release_pick == mshr_idx_t'(e));
+      release_grant[e] = release_valid_r && (release_entry_r == mshr_idx_t'(e));
     end
   end
 
@@ -834,7 +865,12 @@ module cht_mshr
       RQ_LINES + 1
   ))'(SERVE_ROOM))));
   a_wb_set_announced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_set_valid |-> $past(wb_coming));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_set_valid |-> wb_coming_r);
+  a_release_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_release_valid |-> release_request[release_entry_r] &&
+      (o_release_error == head_error[release_entry_r]) &&
+      (o_release_domain == token_domain[release_entry_r]));
   a_serve_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     serve_pick_valid |-> serve_write_r == serve_ticket.is_write);

@@ -22,6 +22,7 @@ module cht_mshr_entry
 
     // writeback hazards
     input logic       i_wb_set_valid,
+    input logic       i_wb_block,
     input wb_idx_t    i_wb_set_idx,
     input line_addr_t i_wb_set_line,
     input logic       i_wb_clr_valid,
@@ -462,8 +463,8 @@ module cht_mshr_entry
 
   // tag pipeline and memory requests
   assign o_ar_request = (state_r == ST_MISS) && !data_ready_r && !issued_r && !(|hazard_r) &&
-      !wb_set_hit;
-  assign o_fill_request = (state_r == ST_FILLQ) && !(|hazard_r) && !wb_set_hit;
+      !i_wb_block;
+  assign o_fill_request = (state_r == ST_FILLQ) && !(|hazard_r) && !i_wb_block;
   assign o_is_probe = state_r == ST_PROBE;
   assign o_replay_request = ((state_r == ST_WAIT) && wake_r && !issued_r) ||
       ((state_r == ST_PROBE) && !issued_r && i_walking);

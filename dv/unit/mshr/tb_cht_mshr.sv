@@ -784,7 +784,7 @@ module tb_cht_mshr;
   // token return
   task automatic check_release();
     int e;
-    e = int'(dut.release_pick);
+    e = int'(dut.release_entry_r);
     if (e_state[e] != E_PEND) begin
       fail($sformatf("release of entry %0d not pending", e));
     end else if (release_domain != e_domain[e]) begin
