@@ -261,7 +261,7 @@ module cht_mshr
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_walking         (i_walking),
-        .i_compare_line    (compare_op.req.line),
+        .i_compare_line    (i_compare_op.req.line),
         .i_dec_nxt         (decision),
         .i_alloc_hazard    (alloc_hazard),
         .i_dec_on_entry    (dec_on_entry[e]),
@@ -426,10 +426,12 @@ module cht_mshr
   end
 
   // line CAM at the compare stage
+  // The CAM reads the line and entry of the compare stage's op unqualified and qualifies what it
+  // registers, to keep the valid's fanout off the compare.
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
       wait_match[e] = wait_hit[e] &&
-          !((compare_op.op == OP_REPLAY) && (compare_op.entry == mshr_idx_t'(e)));
+          !((i_compare_op.op == OP_REPLAY) && (i_compare_op.entry == mshr_idx_t'(e)));
     end
   end
 
@@ -458,7 +460,7 @@ module cht_mshr
     end
   end
 
-  assign same_line = decide_valid_r && (compare_op.req.line == decide_line_r);
+  assign same_line = i_compare_valid && decide_valid_r && (i_compare_op.req.line == decide_line_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -478,15 +480,15 @@ module cht_mshr
       ahead_entry_r     <= '0;
     end else begin
       cam_line_hit_r    <= line_hit & {MSHRS{i_compare_valid}};
-      cam_line_entry_r  <= cam_line_entry;
-      cam_wait_tail_r   <= cam_wait_tail;
-      cam_wait_hit_r    <= |wait_match;
+      cam_line_entry_r  <= cam_line_entry & {MSHR_BITS{i_compare_valid}};
+      cam_wait_tail_r   <= cam_wait_tail & {MSHR_BITS{i_compare_valid}};
+      cam_wait_hit_r    <= i_compare_valid && (wait_match != '0);
       cam_free_first_r  <= free_first;
       cam_free_second_r <= free_second;
       same_line_r       <= same_line;
       claim_r           <= line_hit & {MSHRS{claim_nxt}};
       decide_valid_r    <= i_compare_valid;
-      decide_line_r     <= compare_op.req.line;
+      decide_line_r     <= i_compare_op.req.line;
       ahead_valid_r     <= decision.valid;
       ahead_op_r        <= decision.op;
       ahead_kind_r      <= decision.kind;
