@@ -137,7 +137,7 @@ Admission
 Admission (``cht_up_admit``) picks one queue head a cycle from registered state. The admission itself is registered, and
 the domain's in-use count, the global entry count and the error allowance take it a cycle later. Each check adds the
 admission in flight to the registered count, so it is conservative by exactly that event. Returns come from the
-registered decision and from the MSHR file's release picker. No path runs from a decision through admission in one
+registered decision and from the MSHR file's release register. No path runs from a decision through admission in one
 cycle.
 
 A head is *own-ready* when it is ready by its domain's conditions (token or error allowance, order slot, write data) and
@@ -329,7 +329,9 @@ Entries
 Each admitted request holds one domain token and one global entry count from admission until its decision, and keeps it
 while it holds an MSHR entry. A hit that is due, an error that is due and a merge return both at the decision. An
 erroneous request holds the error allowance instead of a domain token. When it is held, its entry's release returns the
-allowance and the global count (``o_release_error``), and no domain's count changes.
+allowance and the global count (``o_release_error``), and no domain's count changes. The release picker chooses one
+RELEASE entry a cycle, and the release leaves from registers in the next cycle. The entry is FREE from the cycle
+after.
 
 =========== ============================================================================================
 State       Meaning
@@ -454,7 +456,8 @@ Writeback hazards
 An entry neither issues its memory read nor requests its FILL while a writeback of its line is waiting for its B
 response. The MSHR file compares a new entry's line with the writeback lines that are known, and compares every writeback
 line when it becomes known (``wb_set``) with its live entries, including one allocated at the same edge. A hazard clears
-with ``wb_clr`` of that writeback entry. The FILL offer relies on ``wb_set`` arriving exactly one cycle after the
+with ``wb_clr`` of that writeback entry. No memory read and no FILL is picked in the cycle in which a writeback entry is
+allocated, so the pickers do not wait for that compare. The FILL offer and these picks rely on ``wb_set`` arriving exactly one cycle after the
 decision that allocates the writeback entry, which the bound checker assumes (``m_wb_set_announced``) and the file
 asserts.
 
@@ -786,6 +789,8 @@ any hit, way or victim can occur at any decision. The following are assumed, eac
 * The data path reports a fill only for a read that memory received, and releases a fill buffer slot only after the
   decision or the last service that reads it.
 * The writeback buffer behaves as its own checker proves.
+* A writeback entry is allocated exactly one cycle after the decision that evicts a dirty line, as the command queue
+  allocates it (``m_wb_set_announced``).
 
 The writeback buffer proof assumes four lines for the same reason, a free entry at every allocation (the reservation
 protocol), line data written once and in allocation order (the command queue executes in decision order), and a B
