@@ -811,11 +811,11 @@ unbounded.
 =================== ======================================= ============ =========== ====== ========
 Run                 Properties                              Engine       Depth       Result Time (s)
 =================== ======================================= ============ =========== ====== ========
-cht_mshr.lines      a_unique_line                           smtbmc yices BMC, 12     pass   74
-cht_mshr.targets    a_alloc_empty to a_mshr_push_order      smtbmc yices BMC, 10     pass   60
-cht_mshr.hazards    a_read_after_writeback,                 smtbmc yices BMC, 10     pass   54
+cht_mshr.lines      a_unique_line                           smtbmc yices BMC, 12     pass   31
+cht_mshr.targets    a_alloc_empty to a_mshr_push_order      smtbmc yices BMC, 11     pass   46
+cht_mshr.hazards    a_read_after_writeback,                 smtbmc yices BMC, 11     pass   27
                     a_fill_after_writeback
-cht_mshr.covers     c_merge, c_read, c_serve_read,          smtbmc yices cover, 10   pass   58
+cht_mshr.covers     c_merge, c_read, c_serve_read,          smtbmc yices cover, 12   pass   37
                     c_fill_during_writeback
 cht_dp_wb_buf       all five                                abc bmc3     BMC, 13     pass   47
 cht_up_admit        all four                                abc pdr      unbounded   pass   8
@@ -832,9 +832,11 @@ The whole target took about 2 minutes with the order table run at depth 8 (14 se
 12 and run alone. The MSHR proof sees the compare stage's hits as free inputs rather than computing them
 from free tag rows, which made each run faster than before at the same depth. Because the pipeline is one stage
 longer, the same depth holds one decision fewer. The cover run shows that the bounded MSHR runs reach a merge by cycle
-7, an AR by cycle 8, and a FILL issued while a writeback is outstanding and a read served from the file by cycle 9,
-because both leave the file a cycle after their pick. The targets, hazards and cover runs are one cycle deeper than
-before for that reason. The times of the MSHR runs were taken with ``JOBS=2`` on a heavily loaded machine, the hazards run alone. The MSHR runs
+7, an AR by cycle 8, a FILL issued while a writeback is outstanding by cycle 10 and a read served from the file by
+cycle 11. The service is picked a cycle ahead and leaves the file a cycle after it, and a writeback must now be
+announced by a decision, so the targets and hazards runs are one cycle deeper and the cover run two cycles deeper than
+before. The MSHR runs were timed on a heavily loaded machine, lines with ``JOBS=2`` alongside the cover run, the cover run
+alone, and targets and hazards together with ``JOBS=2``. The MSHR runs
 do not reach a FILL decision, a WAIT replay or the reuse of an entry, which take more cycles from reset than the
 depths above. The same properties are checked over those sequences at full size in every top-level test. For the
 writeback buffer, abc pdr did not converge within two minutes and k-induction to depth 12 did not close without

@@ -10,9 +10,9 @@ targets: mode bmc
 hazards: mode bmc
 covers: mode cover
 lines: depth 12
-targets: depth 10
-hazards: depth 10
-covers: depth 10
+targets: depth 11
+hazards: depth 11
+covers: depth 12
 timeout 480
 
 [engines]
