@@ -999,7 +999,7 @@ module tb_cht_mshr;
     bit free_entry_seen;
     free_entry_seen = 1'b0;
     for (int k = 0; k < WB_ENTRIES; k++) begin
-      if (!tb_wb_valid[k]) begin
+      if (!tb_wb_valid[k] && !(wb_set_valid && wb_set_idx == wb_idx_t'(k))) begin
         free_entry_seen = 1'b1;
       end
     end
