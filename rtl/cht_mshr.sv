@@ -68,6 +68,9 @@ module cht_mshr
   // The command enters the queue a cycle after the pick, behind an arbiter issue that the count
   // may not show yet, so the queue needs one slot more, and one for a command still on its way.
   localparam int unsigned QUEUE_ROOM = SERVE_ROOM + 1;
+  // The pick is made a cycle ahead of the service, on counts that miss the reservation and the
+  // command of the service in progress and one more arbiter issue, so it asks for one slot more.
+  localparam int unsigned PICK_ROOM = 1;
 
   // payloads are qualified by their valid bits, because the registers behind them are not reset
   /* verilator lint_off UNUSEDSIGNAL */
@@ -127,13 +130,36 @@ module cht_mshr
   logic           [     MSHRS-1:0]                  serve_candidate;
 
   logic           [WB_ENTRIES-1:0]                  alloc_hazard;
+  logic           [     MSHRS-1:0]                  dec_on_entry;
+  logic           [     MSHRS-1:0]                  dec_on_source;
+  logic           [     MSHRS-1:0]                  dec_on_pred;
 
   seq_t           [           1:0][ORDER_SLOTS-1:0] issue_count;
   seq_t           [           1:0][ORDER_SLOTS-1:0] done_count;
-  logic                                             decide_write;
-  order_slot_t                                      decide_slot;
-  seq_t                                             decide_seq;
-  seq_t                                             decide_done;
+
+  // order slot of the compare stage, looked up for the decide stage
+  logic                                             compare_write;
+  order_slot_t                                      compare_slot;
+  seq_t                                             compare_issue;
+  seq_t                                             compare_done;
+  logic                                             take_match;
+  logic                                             commit_match;
+  logic                                             compare_replay;
+  seq_t                                             compare_seq;
+  logic                                             seq_step;
+  logic                                             due_nxt;
+  order_slot_t                                      view_slot_r;
+  seq_t                                             view_issue_r;
+  logic                                             view_take_r;
+  seq_t                                             view_done_base_r;
+  logic                                             view_commit_r;
+  seq_t                                             view_done;
+  logic                                             view_due_r;
+  logic                                             decide_valid_r;
+  line_addr_t                                       decide_line_r;
+  logic                                             claim_nxt;
+  logic                                             wb_coming;
+  logic           [     MSHRS-1:0]                  claim_r;
 
   // line CAM of the compare stage, registered for the decide stage
   mshr_idx_t                                        free_first;
@@ -158,10 +184,18 @@ module cht_mshr
   logic                                             ahead_wait;
   logic                                             ahead_taken;
 
+  logic                                             pick_valid;
+  mshr_idx_t                                        pick_index;
   logic                                             serve_pick_valid;
   mshr_idx_t                                        serve_pick;
+  logic                                             serve_write_r;
   logic                                             release_pick_valid;
   mshr_idx_t                                        release_pick;
+  logic                                             release_valid_r;
+  mshr_idx_t                                        release_entry_r;
+  logic                                             release_error_r;
+  owner_t                                           release_domain_r;
+  logic                                             wb_coming_r;
 
   // target rows
   logic                                             target_write;
@@ -210,6 +244,15 @@ module cht_mshr
     end
   end
 
+  // entries named by the decision, decoded once for the file
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      dec_on_entry[e]  = decision.valid && (decision.entry == mshr_idx_t'(e));
+      dec_on_source[e] = decision.valid && (decision.src_entry == mshr_idx_t'(e));
+      dec_on_pred[e]   = decision.wait_pred == mshr_idx_t'(e);
+    end
+  end
+
   // entries
   for (genvar e = 0; e < MSHRS; e++) begin : g_entry
     cht_mshr_entry #(
@@ -218,10 +261,14 @@ module cht_mshr
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_walking         (i_walking),
-        .i_compare_line    (compare_op.req.line),
+        .i_compare_line    (i_compare_op.req.line),
         .i_dec_nxt         (decision),
         .i_alloc_hazard    (alloc_hazard),
+        .i_dec_on_entry    (dec_on_entry[e]),
+        .i_dec_on_source   (dec_on_source[e]),
+        .i_dec_on_pred     (dec_on_pred[e]),
         .i_wb_set_valid    (i_wb_set_valid),
+        .i_wb_block        (wb_coming_r),
         .i_wb_set_idx      (wb_set_idx),
         .i_wb_set_line     (wb_set_line),
         .i_wb_clr_valid    (i_wb_clr_valid),
@@ -288,12 +335,15 @@ module cht_mshr
       .i_take_valid       (take_ticket),
       .i_take_write       (decision.req.is_write),
       .i_take_slot        (decision.ticket.slot),
+      .i_take_seq         (decision.ticket.seq),
       .i_pipe_commit_valid(pipe_commit),
       .i_pipe_commit_write(decision.req.is_write),
       .i_pipe_commit_slot (decision.ticket.slot),
+      .i_pipe_commit_seq  (decision.ticket.seq),
       .i_mshr_commit_valid(serve_pick_valid),
       .i_mshr_commit_write(serve_ticket.is_write),
       .i_mshr_commit_slot (serve_ticket.ticket.slot),
+      .i_mshr_commit_seq  (serve_ticket.ticket.seq),
       .o_issue            (issue_count),
       .o_done             (done_count)
   );
@@ -317,7 +367,7 @@ module cht_mshr
     incoming.wdb_slot   = decision.req.wdb_slot;
     incoming.ticket     = decision.ticket;
     for (int e = 0; e < MSHRS; e++) begin
-      entry_write[e] = target_write && (decision.entry == mshr_idx_t'(e));
+      entry_write[e] = target_write && dec_on_entry[e];
     end
   end
 
@@ -368,7 +418,7 @@ module cht_mshr
     due_ticket[1].is_write = serve_ticket.is_write;
     due_ticket[1].ticket.slot = serve_ticket.ticket.slot;
     due_ticket[1].ticket.seq = serve_ticket.ticket.seq + 1'b1;
-    incoming_due = (decision.ticket.seq == decide_done) ||
+    incoming_due = (decision.ticket.seq == view_done) ||
         (due_valid[1] && (due_ticket[1] == {decision.req.is_write, decision.ticket}));
     load_due = (load_ticket.ticket.seq == load_done) ||
         (due_valid[0] && (due_ticket[0] == load_ticket)) ||
@@ -376,10 +426,12 @@ module cht_mshr
   end
 
   // line CAM at the compare stage
+  // The CAM reads the line and entry of the compare stage's op unqualified and qualifies what it
+  // registers, to keep the valid's fanout off the compare.
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
       wait_match[e] = wait_hit[e] &&
-          !((compare_op.op == OP_REPLAY) && (compare_op.entry == mshr_idx_t'(e)));
+          !((i_compare_op.op == OP_REPLAY) && (i_compare_op.entry == mshr_idx_t'(e)));
     end
   end
 
@@ -408,7 +460,7 @@ module cht_mshr
     end
   end
 
-  assign same_line = i_decide_valid && (compare_op.req.line == decide_op.req.line);
+  assign same_line = i_compare_valid && decide_valid_r && (i_compare_op.req.line == decide_line_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -419,18 +471,24 @@ module cht_mshr
       cam_free_first_r  <= '0;
       cam_free_second_r <= '0;
       same_line_r       <= 1'b0;
+      claim_r           <= '0;
+      decide_valid_r    <= 1'b0;
+      decide_line_r     <= '0;
       ahead_valid_r     <= 1'b0;
       ahead_op_r        <= OP_NONE;
       ahead_kind_r      <= DEC_NONE;
       ahead_entry_r     <= '0;
     end else begin
       cam_line_hit_r    <= line_hit & {MSHRS{i_compare_valid}};
-      cam_line_entry_r  <= cam_line_entry;
-      cam_wait_tail_r   <= cam_wait_tail;
-      cam_wait_hit_r    <= |wait_match;
+      cam_line_entry_r  <= cam_line_entry & {MSHR_BITS{i_compare_valid}};
+      cam_wait_tail_r   <= cam_wait_tail & {MSHR_BITS{i_compare_valid}};
+      cam_wait_hit_r    <= i_compare_valid && (wait_match != '0);
       cam_free_first_r  <= free_first;
       cam_free_second_r <= free_second;
       same_line_r       <= same_line;
+      claim_r           <= line_hit & {MSHRS{claim_nxt}};
+      decide_valid_r    <= i_compare_valid;
+      decide_line_r     <= i_compare_op.req.line;
       ahead_valid_r     <= decision.valid;
       ahead_op_r        <= decision.op;
       ahead_kind_r      <= decision.kind;
@@ -448,12 +506,55 @@ module cht_mshr
       ((ahead_kind_r == DEC_MISS_ALLOC) || (ahead_kind_r == DEC_WAIT) ||
        (ahead_kind_r == DEC_HIT_HOLD) || (ahead_kind_r == DEC_ERR_HOLD));
 
-  assign decide_write = decide_op.req.is_write;
-  assign decide_slot = (decide_op.op == OP_REPLAY) ? decide_op.ticket.slot :
-      decide_op.req.order_slot;
-  assign decide_seq = (decide_op.op == OP_REPLAY) ? decide_op.ticket.seq :
-      issue_count[decide_write][decide_slot];
-  assign decide_done = done_count[decide_write][decide_slot];
+  // order slot of the op that decides next cycle
+  // The lookup is made at the compare stage and brought up to date with the ticket taken and the
+  // commits made at this edge, so the decide stage reads registers only.
+  assign compare_write = compare_op.req.is_write;
+  assign compare_slot = (compare_op.op == OP_REPLAY) ? compare_op.ticket.slot :
+      compare_op.req.order_slot;
+  assign compare_issue = issue_count[compare_write][compare_slot];
+  assign compare_done = done_count[compare_write][compare_slot];
+  assign take_match = take_ticket && (decision.req.is_write == compare_write) &&
+      (decision.ticket.slot == compare_slot);
+  assign commit_match = (pipe_commit && (decision.req.is_write == compare_write) &&
+                         (decision.ticket.slot == compare_slot)) ||
+      (serve_pick_valid && (serve_ticket.is_write == compare_write) &&
+       (serve_ticket.ticket.slot == compare_slot));
+  // the due compare is made for each way the two counts can move, to keep the adders off the
+  // paths of the late matches
+  assign compare_replay = compare_op.op == OP_REPLAY;
+  assign compare_seq = compare_replay ? compare_op.ticket.seq : compare_issue;
+  assign seq_step = take_match && !compare_replay;
+
+  always_comb begin
+    if (seq_step == commit_match) begin
+      due_nxt = compare_seq == compare_done;
+    end else if (seq_step) begin
+      due_nxt = compare_seq + 1'b1 == compare_done;
+    end else begin
+      due_nxt = compare_seq == compare_done + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      view_slot_r      <= '0;
+      view_issue_r     <= '0;
+      view_take_r      <= 1'b0;
+      view_done_base_r <= '0;
+      view_commit_r    <= 1'b0;
+      view_due_r       <= 1'b0;
+    end else begin
+      view_slot_r      <= compare_slot;
+      view_issue_r     <= compare_issue;
+      view_take_r      <= take_match;
+      view_done_base_r <= compare_done;
+      view_commit_r    <= commit_match;
+      view_due_r       <= due_nxt;
+    end
+  end
+
+  assign view_done = view_done_base_r + seq_t'(view_commit_r);
 
   always_comb begin
     o_view = '0;
@@ -463,23 +564,22 @@ module cht_mshr
     o_view.line_next_target = next_target[o_view.line_entry];
     o_view.wait_hit = ahead_wait || (cam_wait_hit_r && waiting[cam_wait_tail_r]);
     o_view.wait_tail = ahead_wait ? ahead_entry_r : cam_wait_tail_r;
-    o_view.next_ticket.slot = decide_slot;
-    o_view.next_ticket.seq = issue_count[decide_write][decide_slot];
-    o_view.due = decide_seq == decide_done;
+    o_view.next_ticket.slot = view_slot_r;
+    o_view.next_ticket.seq = view_issue_r + seq_t'(view_take_r);
+    o_view.due = view_due_r;
     o_view.free_entry  = (ahead_taken && (ahead_entry_r == cam_free_first_r)) ?
         cam_free_second_r : cam_free_first_r;
   end
 
   // an entry the decide stage may merge into neither fills nor closes this cycle
-  assign claim = cam_line_hit_r & {MSHRS{i_decide_valid && ((decide_op.op == OP_NEW) ||
-                                                         (decide_op.op == OP_REPLAY))}};
+  assign claim_nxt = i_compare_valid && ((compare_op.op == OP_NEW) || (compare_op.op == OP_REPLAY));
+  assign claim = claim_r;
 
   // hazards of an entry allocated at this edge
   always_comb begin
     for (int k = 0; k < WB_ENTRIES; k++) begin
-      alloc_hazard[k] = (i_wb_line_valid[k] && (wb_line[k] == decide_op.req.line)) ||
-          (i_wb_set_valid && (wb_set_idx == wb_idx_t'(k)) &&
-           (wb_set_line == decide_op.req.line));
+      alloc_hazard[k] = (i_wb_line_valid[k] && (wb_line[k] == decide_line_r)) ||
+          (i_wb_set_valid && (wb_set_idx == wb_idx_t'(k)) && (wb_set_line == decide_line_r));
     end
   end
 
@@ -490,6 +590,22 @@ module cht_mshr
       (decision.kind != DEC_WAIT) && (decision.kind != DEC_NONE);
   assign serve_end_valid = serve_pick_valid && !held[serve_pick] && fill_error[serve_pick] &&
       last[serve_pick];
+
+  // a writeback entry is allocated at the edge after a decision that writes a line back
+  assign wb_coming = decision.valid &&
+      ((((decision.kind == DEC_FILL) || (decision.kind == DEC_WALK)) && decision.victim_valid &&
+        decision.victim_dirty) ||
+       ((decision.kind == DEC_FILL_BYPASS) && (decision.victim_dirty || decision.line_dirty)));
+
+  // No memory read or FILL is picked in the cycle of a writeback's announcement, so the line
+  // compare stays off the pickers' paths.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_coming_r <= 1'b0;
+    end else begin
+      wb_coming_r <= wb_coming;
+    end
+  end
 
   // downstream reads, fill and replay offers
   cht_mshr_offer u_offer (
@@ -503,6 +619,8 @@ module cht_mshr
       .i_fill_request   (fill_request),
       .i_replay_request (replay_request),
       .i_claim          (claim),
+      .i_claim_next     (line_hit & {MSHRS{claim_nxt}}),
+      .i_wb_coming      (wb_coming),
       .i_is_probe       (is_probe),
       .i_owner          (owner),
       .i_dirty          (dirty),
@@ -528,17 +646,26 @@ module cht_mshr
   );
 
   // target service, one due target a cycle
-  // The pick reserves response space, commits the ticket and updates the entry. Its command
-  // leaves a cycle later with the target's row.
-  assign r_space  = i_r_free >= ($clog2(RQ_LINES + 1))'(SERVE_ROOM);
-  assign b_space  = i_b_free >= ($clog2(BQ_DEPTH + 1))'(SERVE_ROOM);
-  assign dq_space = i_dq_free >= ($clog2(DQ_DEPTH + 1))'(QUEUE_ROOM + 32'(mcmd_valid_r));
+  // A target is picked a cycle ahead and served from the pick register. The service reserves
+  // response space, commits the ticket and updates the entry, and its command leaves a cycle later
+  // with the target's row.
+  assign r_space = i_r_free >= ($clog2(
+      RQ_LINES + 1
+  ))'(SERVE_ROOM + PICK_ROOM + 32'(serve_pick_valid && !serve_write_r));
+  assign b_space = i_b_free >= ($clog2(
+      BQ_DEPTH + 1
+  ))'(SERVE_ROOM + PICK_ROOM + 32'(serve_pick_valid && serve_write_r));
+  assign dq_space = i_dq_free >= ($clog2(
+      DQ_DEPTH + 1
+  ))'(QUEUE_ROOM + PICK_ROOM + 32'(mcmd_valid_r) + 32'(serve_pick_valid));
 
+  // the entry in service and a last failed-fill target the next decide stage may merge behind are
+  // left out
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      serve_candidate[e] = serve_request[e] && due[e] && dq_space &&
+      serve_candidate[e] = serve_request[e] && due[e] && dq_space && !serve_grant[e] &&
           (next_ticket[e].is_write ? b_space : r_space) &&
-          !(claim[e] && fill_error[e] && last[e]);
+          !(line_hit[e] && claim_nxt && fill_error[e] && last[e]);
     end
   end
 
@@ -548,10 +675,22 @@ module cht_mshr
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_request(serve_candidate),
-      .i_advance(serve_pick_valid),
-      .o_valid  (serve_pick_valid),
-      .o_index  (serve_pick)
+      .i_advance(pick_valid),
+      .o_valid  (pick_valid),
+      .o_index  (pick_index)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      serve_pick_valid <= 1'b0;
+      serve_pick       <= '0;
+      serve_write_r    <= 1'b0;
+    end else begin
+      serve_pick_valid <= pick_valid;
+      serve_pick       <= pick_index;
+      serve_write_r    <= next_ticket[pick_index].is_write;
+    end
+  end
 
   always_comb begin
     serve_kind = serve_ticket.is_write ? MCMD_SERVE_WRITE : MCMD_SERVE_READ;
@@ -567,8 +706,8 @@ module cht_mshr
     end
   end
 
-  assign o_rsv_r = serve_pick_valid && !serve_ticket.is_write;
-  assign o_rsv_b = serve_pick_valid && serve_ticket.is_write;
+  assign o_rsv_r = serve_pick_valid && !serve_write_r;
+  assign o_rsv_b = serve_pick_valid && serve_write_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -611,26 +750,66 @@ module cht_mshr
   ) u_release_pick (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_request(release_request),
+      .i_request(release_request & ~release_grant),
       .i_advance(release_pick_valid),
       .o_valid  (release_pick_valid),
       .o_index  (release_pick)
   );
 
-  assign o_release_valid  = release_pick_valid;
-  assign o_release_domain = token_domain[release_pick];
-  assign o_release_error  = head_error[release_pick];
+  // the release leaves from registers and frees its entry a cycle after the pick
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_valid_r  <= 1'b0;
+      release_entry_r  <= '0;
+      release_error_r  <= 1'b0;
+      release_domain_r <= '0;
+    end else begin
+      release_valid_r  <= release_pick_valid;
+      release_entry_r  <= release_pick;
+      release_error_r  <= head_error[release_pick];
+      release_domain_r <= token_domain[release_pick];
+    end
+  end
+
+  assign o_release_valid  = release_valid_r;
+  assign o_release_domain = release_domain_r;
+  assign o_release_error  = release_error_r;
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      release_grant[e] = release_pick_valid && (release_pick == mshr_idx_t'(e));
+      release_grant[e] = release_valid_r && (release_entry_r == mshr_idx_t'(e));
     end
   end
 
 `ifndef SYNTHESIS
-  logic             duplicate_line;
-  logic [MSHRS-1:0] line_owner;
-  logic [MSHRS-1:0] wait_owner;
+  logic                    duplicate_line;
+  logic        [MSHRS-1:0] line_owner;
+  logic        [MSHRS-1:0] wait_owner;
+  logic                    decide_write;
+  order_slot_t             decide_slot;
+  seq_t                    decide_seq;
+
+  // the registered view against a lookup at the decide stage
+  assign decide_write = decide_op.req.is_write;
+  assign decide_slot = (decide_op.op == OP_REPLAY) ? decide_op.ticket.slot :
+      decide_op.req.order_slot;
+  assign decide_seq = (decide_op.op == OP_REPLAY) ? decide_op.ticket.seq :
+      issue_count[decide_write][decide_slot];
+
+  a_decide_follows_compare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (decide_valid_r == i_decide_valid) &&
+      (!i_decide_valid || (decide_line_r == i_decide_op.req.line)));
+  a_view_ticket :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide_valid |-> (o_view.next_ticket.slot == decide_slot) &&
+      (o_view.next_ticket.seq == issue_count[decide_write][decide_slot]) &&
+      (view_done == done_count[decide_write][decide_slot]) &&
+      (o_view.due == (decide_seq == done_count[decide_write][decide_slot])));
+  a_view_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    claim == (cam_line_hit_r & {MSHRS{i_decide_valid &&
+      ((decide_op.op == OP_NEW) || (decide_op.op == OP_REPLAY))}}));
 
   // the forwarded view against a CAM of the live entries
   always_comb begin
@@ -679,7 +858,28 @@ module cht_mshr
       done_count[serve_ticket.is_write][serve_ticket.ticket.slot]);
   a_serve_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    serve_pick_valid |-> dq_space && (serve_ticket.is_write ? b_space : r_space));
+    serve_pick_valid |->
+      (i_dq_free >= ($clog2(
+      DQ_DEPTH + 1
+  ))'(QUEUE_ROOM + 32'(mcmd_valid_r))) && (serve_write_r ? (i_b_free >= ($clog2(
+      BQ_DEPTH + 1
+  ))'(SERVE_ROOM)) : (i_r_free >= ($clog2(
+      RQ_LINES + 1
+  ))'(SERVE_ROOM))));
+  a_wb_set_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_set_valid |-> wb_coming_r);
+  a_release_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_release_valid |-> release_request[release_entry_r] &&
+      (o_release_error == head_error[release_entry_r]) &&
+      (o_release_domain == token_domain[release_entry_r]));
+  a_serve_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    serve_pick_valid |-> serve_write_r == serve_ticket.is_write);
+  a_serve_still_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    serve_pick_valid |-> serve_request[serve_pick] && due[serve_pick] &&
+      !(claim[serve_pick] && fill_error[serve_pick] && last[serve_pick]));
   a_decide_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     target_write |-> i_decide_valid && (decision.ticket.slot == decide_slot) &&

@@ -15,8 +15,14 @@ module cht_mshr_entry
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [WB_ENTRIES-1:0] i_alloc_hazard,
 
+    // decision on this entry, from its source entry, and naming it as predecessor
+    input logic i_dec_on_entry,
+    input logic i_dec_on_source,
+    input logic i_dec_on_pred,
+
     // writeback hazards
     input logic       i_wb_set_valid,
+    input logic       i_wb_block,
     input wb_idx_t    i_wb_set_idx,
     input line_addr_t i_wb_set_line,
     input logic       i_wb_clr_valid,
@@ -162,8 +168,8 @@ module cht_mshr_entry
   assign wb_set_hit = i_wb_set_valid && live && (line_r == i_wb_set_line);
 
   // decision decode
-  assign on_entry = i_dec_nxt.valid && (i_dec_nxt.entry == SELF);
-  assign on_source = i_dec_nxt.valid && (i_dec_nxt.src_entry == SELF);
+  assign on_entry = i_dec_on_entry;
+  assign on_source = i_dec_on_source;
   assign replay = i_dec_nxt.op == OP_REPLAY;
   assign full_write = i_dec_nxt.req.is_write && i_dec_nxt.req.full_line;
 
@@ -188,7 +194,7 @@ module cht_mshr_entry
     serve_event    = 1'b0;
 
     // walk end
-    if ((state_r == ST_PROBE) && !issued_r && !i_walking) begin
+    if ((state_r == ST_PROBE) && !issued_r && !i_walking && !i_replay_grant) begin
       state_nxt = data_ready_r ? ST_READY : ST_MISS;
     end
 
@@ -279,7 +285,7 @@ module cht_mshr_entry
             pred_wait_nxt = i_dec_nxt.wait_on_wait;
             wake_nxt      = 1'b0;
             issued_nxt    = 1'b0;
-          end else if (!replay && i_dec_nxt.wait_on_wait && (i_dec_nxt.wait_pred == SELF)) begin
+          end else if (!replay && i_dec_nxt.wait_on_wait && i_dec_on_pred) begin
             tail_nxt = 1'b0;
           end
         end
@@ -457,8 +463,8 @@ module cht_mshr_entry
 
   // tag pipeline and memory requests
   assign o_ar_request = (state_r == ST_MISS) && !data_ready_r && !issued_r && !(|hazard_r) &&
-      !wb_set_hit;
-  assign o_fill_request = (state_r == ST_FILLQ) && !(|hazard_r) && !wb_set_hit;
+      !i_wb_block;
+  assign o_fill_request = (state_r == ST_FILLQ) && !(|hazard_r) && !i_wb_block;
   assign o_is_probe = state_r == ST_PROBE;
   assign o_replay_request = ((state_r == ST_WAIT) && wake_r && !issued_r) ||
       ((state_r == ST_PROBE) && !issued_r && i_walking);
@@ -476,6 +482,11 @@ module cht_mshr_entry
   assign o_loading = loading_r;
 
 `ifndef SYNTHESIS
+  a_dec_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_dec_on_entry == (i_dec_nxt.valid && (i_dec_nxt.entry == SELF))) &&
+      (i_dec_on_source == (i_dec_nxt.valid && (i_dec_nxt.src_entry == SELF))) &&
+      (!i_dec_nxt.valid || (i_dec_on_pred == (i_dec_nxt.wait_pred == SELF))));
   a_alloc_from_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     on_entry && !replay && (i_dec_nxt.op == OP_NEW) &&

@@ -208,6 +208,19 @@ module tb_cht_mshr;
   bit         pick_commit_write;
   order_slot_t pick_commit_slot;
 
+  // writeback allocated at the next edge, announced by this cycle's decision
+  bit         wb_announced;
+  line_addr_t wb_announced_line;
+
+  // a probe offer may outlast the walk by a cycle
+  int         walk_end_cycle = -1;
+  bit         probe_late             [      MSHRS];
+
+  // levels the free counts move towards
+  int         r_free_goal;
+  int         b_free_goal;
+  int         dq_free_goal;
+
   // knobs
   bit         generate_random = 1'b0;
   int         fill_error_pct = 6;
@@ -693,7 +706,9 @@ module tb_cht_mshr;
       issue_op.req = replay_op.req;
       issue_op.ticket = replay_op.ticket;
       if (replay_is_probe) begin
-        if (e_state[e] != E_LINE || e_probe[e] != P_PENDING || !walking) begin
+        if (e_state[e] != E_LINE ||
+            !((e_probe[e] == P_PENDING && walking) ||
+              (e_probe[e] == P_DONE && probe_late[e] && cycle == walk_end_cycle))) begin
           fail($sformatf("probe requested for entry %0d", e));
         end
         if (replay_op.req.line != e_line[e]) begin
@@ -769,7 +784,7 @@ module tb_cht_mshr;
   // token return
   task automatic check_release();
     int e;
-    e = int'(dut.release_pick);
+    e = int'(dut.release_entry_r);
     if (e_state[e] != E_PEND) begin
       fail($sformatf("release of entry %0d not pending", e));
     end else if (release_domain != e_domain[e]) begin
@@ -865,17 +880,18 @@ module tb_cht_mshr;
     wb_set_valid = 1'b0;
     wb_set_idx   = '0;
     wb_set_line  = '0;
-    if (wb_events.size() > 0 && wb_events[0].due <= cycle) begin
+    if (wb_announced) begin
       for (int k = 0; k < WB_ENTRIES; k++) begin
         if (!tb_wb_valid[k] && !wb_set_valid) begin
           wb_set_valid = 1'b1;
           wb_set_idx   = wb_idx_t'(k);
-          wb_set_line  = wb_events[0].line;
+          wb_set_line  = wb_announced_line;
         end
       end
-      if (wb_set_valid) begin
-        void'(wb_events.pop_front());
+      if (!wb_set_valid) begin
+        fail("announced writeback without a free entry");
       end
+      wb_announced = 1'b0;
     end
     wb_clr_valid = 1'b0;
     wb_clr_idx   = '0;
@@ -885,14 +901,16 @@ module tb_cht_mshr;
         wb_clr_idx   = wb_idx_t'(k);
       end
     end
+    // The counts rise at once and fall by one a cycle at most, as one arbiter issue a cycle
+    // takes space from them.
     if (cycle % 8 == 0) begin
-      r_free = ($clog2(RQ_LINES + 1))
-          '(chance(75) != 0 ? $urandom_range(RQ_LINES, 2) : $urandom_range(1, 0));
-      b_free = ($clog2(BQ_DEPTH + 1))
-          '(chance(75) != 0 ? $urandom_range(BQ_DEPTH, 2) : $urandom_range(1, 0));
-      dq_free = ($clog2(DQ_DEPTH + 1))
-          '(chance(85) != 0 ? $urandom_range(DQ_DEPTH, 2) : $urandom_range(1, 0));
+      r_free_goal = chance(75) != 0 ? $urandom_range(RQ_LINES, 2) : $urandom_range(1, 0);
+      b_free_goal = chance(75) != 0 ? $urandom_range(BQ_DEPTH, 2) : $urandom_range(1, 0);
+      dq_free_goal = chance(85) != 0 ? $urandom_range(DQ_DEPTH, 2) : $urandom_range(1, 0);
     end
+    r_free = ($clog2(RQ_LINES + 1))'(step_free(int'(r_free), r_free_goal));
+    b_free = ($clog2(BQ_DEPTH + 1))'(step_free(int'(b_free), b_free_goal));
+    dq_free = ($clog2(DQ_DEPTH + 1))'(step_free(int'(dq_free), dq_free_goal));
     arready = chance(70) != 0;
     walk_step();
 
@@ -928,6 +946,7 @@ module tb_cht_mshr;
     if (decide_valid) begin
       decide();
     end
+    announce_writeback();
     pick_rsv_r = rsv_r;
     pick_rsv_b = rsv_b;
     pick_r_free = int'(r_free);
@@ -974,6 +993,40 @@ module tb_cht_mshr;
     end
   endtask
 
+  // A writeback entry is allocated at the edge after a decision that evicts a dirty line, so a due
+  // writeback rides on a FILL decision or on a WALK decision in a cycle without one.
+  task automatic announce_writeback();
+    bit free_entry_seen;
+    free_entry_seen = 1'b0;
+    for (int k = 0; k < WB_ENTRIES; k++) begin
+      if (!tb_wb_valid[k] && !(wb_set_valid && wb_set_idx == wb_idx_t'(k))) begin
+        free_entry_seen = 1'b1;
+      end
+    end
+    if (wb_events.size() == 0 || wb_events[0].due > cycle || !free_entry_seen) begin
+      return;
+    end
+    if (dec_nxt.valid && dec_nxt.kind == DEC_FILL) begin
+      dec_nxt.victim_valid = 1'b1;
+      dec_nxt.victim_dirty = 1'b1;
+    end else if (!dec_nxt.valid) begin
+      dec_nxt.valid = 1'b1;
+      dec_nxt.kind = DEC_WALK;
+      dec_nxt.op = OP_WALK;
+      dec_nxt.victim_valid = 1'b1;
+      dec_nxt.victim_dirty = 1'b1;
+    end else begin
+      return;
+    end
+    wb_announced = 1'b1;
+    wb_announced_line = wb_events[0].line;
+    void'(wb_events.pop_front());
+  endtask
+
+  function automatic int step_free(input int count, input int goal);
+    return (goal >= count) ? goal : count - 1;
+  endfunction
+
   // walker stand-in: old lines leave one by one, the walk ends on an idle pipeline
   task automatic walk_step();
     bit probe_in_flight;
@@ -1012,7 +1065,9 @@ module tb_cht_mshr;
     end
     if (old_cache.num() == 0 && !probe_in_flight) begin
       walking = 1'b0;
+      walk_end_cycle = cycle;
       for (int e = 0; e < MSHRS; e++) begin
+        probe_late[e] = e_probe[e] == P_PENDING;
         if (e_probe[e] == P_PENDING) begin
           e_probe[e] = P_DONE;
         end
