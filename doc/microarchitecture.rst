@@ -94,11 +94,12 @@ Field                               Held in
 =================================== =======================================================================
 valid, ID                           flops per entry (same-ID guard, slot hand-over at admission)
 order slot, join flag               flops per entry (slot hand-over, entries freed)
-write data slot                     flops per entry of the write queues (data complete at the head)
+write data slot, data complete      flops per entry of the write queues (data complete at the head)
 line, first half, AxLEN, domain     a RAM row per entry, and the head register of each queue
 =================================== =======================================================================
 
-A push into an empty queue, or into a queue whose only entry leaves in that cycle, loads the head register directly. A
+A domain queue holds legal requests only, so its head register keeps the low AxLEN bit and no domain. A push into an
+empty queue, or into a queue whose only entry leaves in that cycle, loads the head register directly. A
 pop that leaves a second entry reads that entry's row, and in the next cycle the head is taken from the RAM output and
 loaded into the register. Only one queue pops a cycle, so each RAM has one read and one write a cycle, and the read never
 addresses the row written in the same cycle.
@@ -128,6 +129,12 @@ names is not free, so an entry that empties in the cycle a request of its ID is 
 takes the slot of the admission in flight when the IDs match. Each head thus decides from registered state and one ID
 compare, and the ``ORDER_SLOTS`` ID compares of a lookup happen once per channel at the handshake.
 
+The order inputs of each head are kept shallow. Every queue entry registers whether its ID equals that of the request
+offered to the tag arbiter, and an entry pushed in that cycle compares the channel's ID once, so the slot hand-over and
+the head's match with the admission in flight compare no IDs. A write entry marks its data complete when the write data buffer reports the last beat of its slot. The decision's
+push arrives late in the cycle, so the order table prepares for every entry whether it empties with and without that
+push, and the push only selects.
+
 The same-ID guard (``cht_up_guard``) compares the channel's ID with every queued ID of its direction and refuses the
 request while another queue holds that ID.
 
@@ -151,6 +158,12 @@ participant is spent), and each spent own-ready participant passed over on the w
 new holder's count starts at its borrowed count, plus one when it is also the one granted, and its borrowed count is
 cleared. The grant at a turn change prefers eligible participants that are not spent. A participant with both a read
 and a write eligible alternates between them.
+
+The port hands the tag arbiter a request selected by a one-hot grant. To keep that path short, admission registers
+``MSHR_QUOTA`` and ``WEIGHT`` (they apply from the second cycle after their APB write), and it registers the token,
+global entry, spent and below-weight checks computed from the next cycle's counts, with the admission of the present
+cycle selecting between the two outcomes at the end. The grant is searched in four masks at once (not spent and after
+the turn, not spent, after the turn, any), and the first non-empty one supplies it.
 
 The borrowed count keeps the split by weight when a domain is often held back by response space only. Without it, every
 slot that a writing domain cannot take while the B queue is used up would go to the domains after it at no cost to their

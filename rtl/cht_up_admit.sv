@@ -22,6 +22,8 @@ module cht_up_admit
     output logic                 o_valid,
     output logic [PART_BITS-1:0] o_part,
     output logic                 o_is_write,
+    output logic [    PARTS-1:0] o_grant,
+    output logic [    PARTS-1:0] o_pick_write,
     input  logic                 i_issue,
 
     // returns
@@ -70,13 +72,40 @@ module cht_up_admit
   logic                                    keep;
   logic [  PART_BITS-1:0]                  next_turn;
   logic [  PART_BITS-1:0]                  next_eligible;
+  logic [      PARTS-1:0]                  later;
+  logic [            3:0][      PARTS-1:0] pools;
+  logic [            3:0][      PARTS-1:0] pool_first;
   logic [  PART_BITS-1:0]                  holder;
   logic [  WEIGHT_BITS:0]                  start_count;
   logic [WEIGHT_BITS-1:0]                  start_used;
 
+  logic [    DOMAINS-1:0][ QUOTA_BITS-1:0] quota_r;
+  logic [      PARTS-1:0][WEIGHT_BITS-1:0] weight_nxt;
+  logic [      PARTS-1:0][WEIGHT_BITS-1:0] weight_r;
+  logic [      PARTS-1:0]                  token_nxt;
+  logic [      PARTS-1:0]                  token_r;
+  logic                                    entry_ok_r;
+  logic [      PARTS-1:0][WEIGHT_BITS-1:0] borrowed_d;
+  logic [      PARTS-1:0]                  spent_r;
+  logic [  PART_BITS-1:0]                  turn_d;
+  logic [WEIGHT_BITS-1:0]                  used_d;
+  logic                                    below_r;
+
   logic                                    ret_valid;
   logic                                    ret_token;
   logic                                    ret_error;
+
+  // lowest participant in a mask, one-hot
+  function automatic logic [PARTS-1:0] lowest(input logic [PARTS-1:0] mask);
+    logic [PARTS-1:0] found;
+    logic             below;
+    below = 1'b0;
+    for (int p = 0; p < PARTS; p++) begin
+      found[p] = mask[p] && !below;
+      below    = below || mask[p];
+    end
+    return found;
+  endfunction
 
   // the next participant after start in a mask, start itself last
   function automatic logic [PART_BITS-1:0] next_after(input logic [PARTS-1:0] mask,
@@ -96,24 +125,63 @@ module cht_up_admit
     return found;
   endfunction
 
-  // Counts take the admission of the previous cycle a cycle late. Each check counts that
-  // admission as well, so it is conservative by exactly the event in flight.
+  // The quotas and weights are registered here, so a new value applies from the second cycle
+  // after its APB write. A weight of 0 counts as 1.
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      in_flight[p] = issued_r && (issued_part_r == PART_BITS'(p));
       if (p < DOMAINS) begin
-        token[p]  = (QUOTA_BITS + 1)'(in_use_r[p]) + (QUOTA_BITS + 1)'(in_flight[p]) <
-            (QUOTA_BITS + 1)'(i_quota[p]);
-        weight[p] = (i_weight[p] == '0) ? WEIGHT_BITS'(1) : i_weight[p];
+        weight_nxt[p] = (i_weight[p] == '0) ? WEIGHT_BITS'(1) : i_weight[p];
       end else begin
-        token[p]  = (ERR_BITS + 1)'(errors_r) + (ERR_BITS + 1)'(in_flight[p]) <
-            (ERR_BITS + 1)'(ERR_ALLOWANCE);
-        weight[p] = WEIGHT_BITS'(1);
+        weight_nxt[p] = WEIGHT_BITS'(1);
       end
     end
   end
 
-  assign entry_ok = (QUOTA_BITS + 1)'(total_r) + (QUOTA_BITS + 1)'(issued_r) < (QUOTA_BITS + 1)'(MSHRS);
+  always_ff @(posedge i_clk) begin
+    quota_r  <= i_quota;
+    weight_r <= weight_nxt;
+  end
+
+  assign weight = weight_r;
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      in_flight[p] = issued_r && (issued_part_r == PART_BITS'(p));
+    end
+  end
+
+  // Counts take the admission of the previous cycle a cycle late. Each check counts that
+  // admission as well, so it is conservative by exactly the event in flight. The checks are
+  // made on the next counts and registered, to keep the compares off the grant path.
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      logic issuing;
+      issuing = i_issue && (o_part == PART_BITS'(p));
+      if (p < DOMAINS) begin
+        token_nxt[p] = issuing ? ((QUOTA_BITS + 1)'(in_use_nxt[p]) + 1'b1 < (QUOTA_BITS + 1)'(i_quota[p])) :
+            ((QUOTA_BITS + 1)'(in_use_nxt[p]) < (QUOTA_BITS + 1)'(i_quota[p]));
+      end else begin
+        token_nxt[p] = issuing ? ((ERR_BITS + 1)'(errors_nxt) + 1'b1 < (ERR_BITS + 1)'(ERR_ALLOWANCE)) :
+            ((ERR_BITS + 1)'(errors_nxt) < (ERR_BITS + 1)'(ERR_ALLOWANCE));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < PARTS; p++) begin
+        token_r[p] <= (p < DOMAINS) ? (i_quota[p] != '0) : 1'b1;
+      end
+      entry_ok_r <= 1'b1;
+    end else begin
+      token_r <= token_nxt;
+      entry_ok_r <= i_issue ? ((QUOTA_BITS + 1)'(total_nxt) + 1'b1 < (QUOTA_BITS + 1)'(MSHRS)) :
+          ((QUOTA_BITS + 1)'(total_nxt) < (QUOTA_BITS + 1)'(MSHRS));
+    end
+  end
+
+  assign token    = token_r;
+  assign entry_ok = entry_ok_r;
 
   // own conditions, then the shared entry count and response space
   always_comb begin
@@ -130,11 +198,7 @@ module cht_up_admit
 
   // Slots a participant takes in another participant's turn count in its own next turn. One whose
   // count already covers its weight is spent, and its turn is skipped while another can start one.
-  always_comb begin
-    for (int p = 0; p < PARTS; p++) begin
-      spent[p] = (borrowed_r[p] >= weight[p]);
-    end
-  end
+  assign spent = spent_r;
 
   assign fresh = own & ~spent;
   assign fresh_eligible = eligible & ~spent;
@@ -142,13 +206,37 @@ module cht_up_admit
   // A participant keeps its turn while it is ready by its own conditions and has weight left.
   // When only the shared conditions hold it back, the slot goes to the next eligible participant
   // and the turn stays.
-  assign keep = own[turn_r] && (used_r < weight[turn_r]);
+  assign keep = own[turn_r] && below_r;
   assign next_turn = next_after((fresh != '0) ? fresh : own, turn_r);
   assign next_eligible = next_after((fresh_eligible != '0) ? fresh_eligible : eligible, turn_r);
 
   assign o_valid = |eligible;
   assign o_part = (keep && eligible[turn_r]) ? turn_r : next_eligible;
   assign o_is_write = pick_write[o_part];
+
+  // The grant also leaves one-hot, so that the port selects the request without decoding it.
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      later[p] = (PART_BITS'(p) > turn_r);
+    end
+  end
+
+  // The four masks the grant can be taken from are searched in parallel and chosen by which
+  // are empty, which keeps the grant shallow.
+  always_comb begin
+    pools[0] = fresh_eligible & later;
+    pools[1] = fresh_eligible;
+    pools[2] = eligible & later;
+    pools[3] = eligible;
+    for (int k = 0; k < 4; k++) begin
+      pool_first[k] = lowest(pools[k]);
+    end
+  end
+
+  assign o_grant = (keep && eligible[turn_r]) ? (PARTS'(1) << turn_r) :
+      (pools[0] != '0) ? pool_first[0] : (pools[1] != '0) ? pool_first[1] :
+      (pools[2] != '0) ? pool_first[2] : pool_first[3];
+  assign o_pick_write = pick_write;
   assign holder = keep ? turn_r : next_turn;
 
   // participants the turn passes over on its way to the next one
@@ -193,15 +281,41 @@ module cht_up_admit
       used_r       <= '0;
       last_write_r <= '0;
       borrowed_r   <= '0;
-    end else if (i_issue) begin
-      last_write_r[o_part] <= o_is_write;
-      borrowed_r           <= borrowed_nxt;
-      if (keep) begin
-        used_r <= used_r + WEIGHT_BITS'(o_part == turn_r);
-      end else begin
-        turn_r <= next_turn;
-        used_r <= start_used;
+    end else begin
+      if (i_issue) begin
+        last_write_r[o_part] <= o_is_write;
       end
+      turn_r     <= turn_d;
+      used_r     <= used_d;
+      borrowed_r <= borrowed_d;
+    end
+  end
+
+  always_comb begin
+    turn_d     = turn_r;
+    used_d     = used_r;
+    borrowed_d = borrowed_r;
+    if (i_issue) begin
+      borrowed_d = borrowed_nxt;
+      if (keep) begin
+        used_d = used_r + WEIGHT_BITS'(o_part == turn_r);
+      end else begin
+        turn_d = next_turn;
+        used_d = start_used;
+      end
+    end
+  end
+
+  // spent and below-weight flags of the next cycle, against the next weights
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spent_r <= '0;
+      below_r <= 1'b1;
+    end else begin
+      for (int p = 0; p < PARTS; p++) begin
+        spent_r[p] <= (borrowed_d[p] >= weight_nxt[p]);
+      end
+      below_r <= (used_d < weight_nxt[turn_d]);
     end
   end
 
@@ -289,6 +403,13 @@ module cht_up_admit
     ret_token |-> (32'(i_dec.req.domain) < DOMAINS));
   a_part_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_part <= ERR_PART));
+  a_entry_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    entry_ok_r == ((QUOTA_BITS + 1)'(total_r) + (QUOTA_BITS + 1)'(issued_r) < (QUOTA_BITS + 1)'(MSHRS)));
+  a_below :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) below_r == (used_r < weight_r[turn_r]));
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_grant == (PARTS'(1) << o_part));
   a_turn_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_r <= ERR_PART);
 
@@ -300,6 +421,12 @@ module cht_up_admit
                 + (QUOTA_BITS + 1)'(i_release_valid && !i_release_error && (i_release_domain == owner_t'(d)));
     a_token_return :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) gain >= loss);
+    a_token :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      token_r[d] == ((QUOTA_BITS + 1)'(in_use_r[d]) + (QUOTA_BITS + 1)'(in_flight[d]) <
+        (QUOTA_BITS + 1)'(quota_r[d])));
+    a_spent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) spent_r[d] == (borrowed_r[d] >= weight_r[d]));
     a_token_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) in_use_r[d] <= QUOTA_BITS'(MSHRS));
   end

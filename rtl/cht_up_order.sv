@@ -11,7 +11,9 @@ module cht_up_order
     output logic        o_lookup_join,
     output order_slot_t o_lookup_slot,
 
-    // registered admission of this direction
+    // admission of this direction made in this cycle, and the same registered
+    input logic        i_issue_valid,
+    input order_slot_t i_issue_slot,
     input logic        i_admit_valid,
     input logic        i_admit_alloc,
     input axi_id_t     i_admit_id,
@@ -39,6 +41,14 @@ module cht_up_order
   logic        [ORDER_SLOTS-1:0]                    stays;
   logic        [ORDER_SLOTS-1:0]                    match;
   logic        [ORDER_SLOTS-1:0]                    free;
+  logic        [ORDER_SLOTS-1:0]                    free_r;
+  logic        [ORDER_SLOTS-1:0]                    admit_here;
+  logic        [ORDER_SLOTS-1:0]                    pipe_here;
+  logic        [ORDER_SLOTS-1:0]                    mshr_here;
+  logic        [ORDER_SLOTS-1:0][ID_COUNT_BITS-1:0] early;
+  logic        [ORDER_SLOTS-1:0]                    empty_early;
+  logic        [ORDER_SLOTS-1:0]                    empty_on_push;
+  logic                                             pipe_same;
 
   logic                                             mshr_done_r;
   order_slot_t                                      mshr_done_slot_r;
@@ -60,17 +70,35 @@ module cht_up_order
   // admission of the first to the push of the last. A request admitted in the cycle the count
   // reaches zero keeps the entry, which is held back from allocation while that admission is in
   // flight.
+  // The decision's push arrives late in the cycle, so the count is first moved by the
+  // registered events, and whether the entry empties is prepared for both cases of the push.
   always_comb begin
     for (int s = 0; s < ORDER_SLOTS; s++) begin
+      admit_here[s] = i_admit_valid && (i_admit_slot == order_slot_t'(s));
+      mshr_here[s] = mshr_done_r && (mshr_done_slot_r == order_slot_t'(s));
+      pipe_here[s] = i_pipe_done_valid && (i_pipe_done_slot == order_slot_t'(s));
       live[s] = (count_r[s] != '0);
-      count_nxt[s] = count_r[s]
-          + ID_COUNT_BITS'(i_admit_valid && (i_admit_slot == order_slot_t'(s)))
-          - ID_COUNT_BITS'(i_pipe_done_valid && (i_pipe_done_slot == order_slot_t'(s)))
-          - ID_COUNT_BITS'(mshr_done_r && (mshr_done_slot_r == order_slot_t'(s)));
-      stays[s] = (count_nxt[s] != '0);
-      free[s] = !live[s] && !(i_admit_valid && (i_admit_slot == order_slot_t'(s)));
+      early[s] = count_r[s] + ID_COUNT_BITS'(admit_here[s]) - ID_COUNT_BITS'(mshr_here[s]);
+      empty_early[s] = (early[s] == '0);
+      empty_on_push[s] = (early[s] == ID_COUNT_BITS'(1));
+      count_nxt[s] = early[s] - ID_COUNT_BITS'(pipe_here[s]);
+      stays[s] = !(pipe_here[s] ? empty_on_push[s] : empty_early[s]);
     end
   end
+
+  // Free entries for the next cycle, registered so that a head's order check is shallow. An
+  // entry is free when its count will be zero and no admission in flight names it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r <= '1;
+    end else begin
+      for (int s = 0; s < ORDER_SLOTS; s++) begin
+        free_r[s] <= !stays[s] && !(i_issue_valid && (i_issue_slot == order_slot_t'(s)));
+      end
+    end
+  end
+
+  assign free = free_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -86,10 +114,12 @@ module cht_up_order
     end
   end
 
-  assign o_free_valid[0] = i_pipe_done_valid && !stays[i_pipe_done_slot];
-  assign o_free_slot[0]  = i_pipe_done_slot;
-  assign o_free_valid[1] = mshr_done_r && !stays[mshr_done_slot_r];
-  assign o_free_slot[1]  = mshr_done_slot_r;
+  assign pipe_same = i_pipe_done_valid && (i_pipe_done_slot == mshr_done_slot_r);
+  assign o_free_valid[0] = i_pipe_done_valid && empty_on_push[i_pipe_done_slot];
+  assign o_free_slot[0] = i_pipe_done_slot;
+  assign o_free_valid[1] = mshr_done_r &&
+      (pipe_same ? empty_on_push[mshr_done_slot_r] : empty_early[mshr_done_slot_r]);
+  assign o_free_slot[1] = mshr_done_slot_r;
 
   // channel lookup, an entry freed at this edge no longer holds its id
   always_comb begin
@@ -145,6 +175,14 @@ module cht_up_order
   a_join_same_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_admit_valid && !i_admit_alloc |-> id_r[i_admit_slot] == i_admit_id);
+  a_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free == (~live & ~admit_here));
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_free_valid[0] |-> count_nxt[o_free_slot[0]] == '0);
+  a_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_free_valid[1] == (mshr_done_r && (count_nxt[mshr_done_slot_r] == '0)));
   a_admit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_admit_valid |-> 32'(i_admit_slot) < ORDER_SLOTS);

@@ -132,6 +132,17 @@ module cht_up_port
   logic          [     WDB_SLOTS-1:0]                    slot_done;
   logic          [     WDB_SLOTS-1:0]                    slot_full;
   logic                                                  error_w_done;
+  logic                                                  w_done_valid;
+  wdb_idx_t                                              w_done_slot;
+  logic                                                  ar_same;
+  logic                                                  aw_same;
+  logic          [         PARTS-1:0]                    rd_head_after;
+  logic          [         PARTS-1:0]                    wr_head_after;
+  // read queues and the error queue track no write data
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [         PARTS-1:0]                    rd_head_done;
+  logic          [         PARTS-1:0]                    wr_head_done;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [ERR_COUNT_BITS-1:0]                    error_w_ready_r;
 
   logic          [         PARTS-1:0]                    rd_full;
@@ -185,10 +196,14 @@ module cht_up_port
   logic          [         PARTS-1:0]                    wr_ready;
   logic          [     PART_BITS-1:0]                    win_part;
   logic                                                  win_write;
-  ingress_data_t                                         win_rd_data;
-  ingress_data_t                                         win_wr_data;
-  req_t                                                  win_rd_req;
-  req_t                                                  win_wr_req;
+  logic          [         PARTS-1:0]                    win_grant;
+  logic          [         PARTS-1:0]                    pick_write;
+  req_t          [         PARTS-1:0]                    part_req;
+  ingress_data_t [         PARTS-1:0]                    part_data;
+  logic          [         PARTS-1:0]                    part_from_ram;
+  req_t                                                  win_req;
+  ingress_data_t                                         win_data;
+  logic          [         PARTS-1:0]                    part_alloc;
   logic                                                  win_alloc;
 
   logic                                                  admit_valid_r;
@@ -291,6 +306,8 @@ module cht_up_port
       .o_slot_done    (slot_done),
       .o_slot_full    (slot_full),
       .o_error_done   (error_w_done),
+      .o_done_valid   (w_done_valid),
+      .o_done_slot    (w_done_slot),
       .i_rd_valid     (i_wdb_rd_valid),
       .i_rd_slot      (i_wdb_rd_slot),
       .o_rd_data      (o_wdb_rd_data),
@@ -327,8 +344,9 @@ module cht_up_port
     logic     [PTR_BITS-1:0] wr_index;
 
     cht_up_queue #(
-        .DEPTH(DEPTH),
-        .WRITE(1'b0)
+        .DEPTH (DEPTH),
+        .WRITE (1'b0),
+        .ERRORS(p == DOMAINS)
     ) u_rd_queue (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -346,6 +364,12 @@ module cht_up_port
         .o_head_slot    (rd_head_slot[p]),
         .o_head_wdb_slot(rd_wdb_slot),
         .o_head_join    (rd_join[p]),
+        .o_head_after   (rd_head_after[p]),
+        .o_head_done    (rd_head_done[p]),
+        .i_win_id       (o_new_req.id),
+        .i_push_same    (ar_same),
+        .i_done_valid   (1'b0),
+        .i_done_slot    ('0),
         .o_head_data    (rd_head_data[p]),
         .o_head_refill  (rd_refill[p]),
         .o_ram_read     (rd_ram_read[p]),
@@ -354,15 +378,15 @@ module cht_up_port
         .o_valid        (rd_valid),
         .o_id           (rd_id),
         .i_admit_valid  (rd_admit_here[p]),
-        .i_admit_id     (admit_id_r),
         .i_admit_slot   (admit_slot_r),
         .i_free_valid   (rd_free_valid),
         .i_free_slot    (rd_free_slot)
     );
 
     cht_up_queue #(
-        .DEPTH(DEPTH),
-        .WRITE(1'b1)
+        .DEPTH (DEPTH),
+        .WRITE (1'b1),
+        .ERRORS(p == DOMAINS)
     ) u_wr_queue (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -380,6 +404,12 @@ module cht_up_port
         .o_head_slot    (wr_head_slot[p]),
         .o_head_wdb_slot(wr_head_wdb_slot[p]),
         .o_head_join    (wr_join[p]),
+        .o_head_after   (wr_head_after[p]),
+        .o_head_done    (wr_head_done[p]),
+        .i_win_id       (o_new_req.id),
+        .i_push_same    (aw_same),
+        .i_done_valid   (w_done_valid),
+        .i_done_slot    (w_done_slot),
         .o_head_data    (wr_head_data[p]),
         .o_head_refill  (wr_refill[p]),
         .o_ram_read     (wr_ram_read[p]),
@@ -388,7 +418,6 @@ module cht_up_port
         .o_valid        (wr_valid),
         .o_id           (wr_id),
         .i_admit_valid  (wr_admit_here[p]),
-        .i_admit_id     (admit_id_r),
         .i_admit_slot   (admit_slot_r),
         .i_free_valid   (wr_free_valid),
         .i_free_slot    (wr_free_slot)
@@ -406,8 +435,8 @@ module cht_up_port
     // order slot of each head, the queue takes the slot of an admission in flight a cycle late
     assign rd_admit_here[p] = admit_valid_r && !admit_write_r && (admit_part_r == PART_BITS'(p));
     assign wr_admit_here[p] = admit_valid_r && admit_write_r && (admit_part_r == PART_BITS'(p));
-    assign rd_after[p] = rd_admit_here[p] && (admit_id_r == rd_head_id[p]);
-    assign wr_after[p] = wr_admit_here[p] && (admit_id_r == wr_head_id[p]);
+    assign rd_after[p] = rd_head_after[p];
+    assign wr_after[p] = wr_head_after[p];
     assign rd_order_ok[p] = rd_after[p] || rd_join[p] || rd_part_free[p];
     assign wr_order_ok[p] = wr_after[p] || wr_join[p] || wr_part_free[p];
     assign rd_slot[p] = rd_after[p] ? admit_slot_r : rd_join[p] ? rd_head_slot[p] : rd_part_slot[p];
@@ -418,11 +447,11 @@ module cht_up_port
     if (p == DOMAINS) begin : g_error
       assign wr_ready[p] = !wr_empty[p] && wr_order_ok[p] && (error_w_ready_r != '0);
     end else begin : g_domain
-      assign wr_ready[p] = !wr_empty[p] && wr_order_ok[p] && slot_done[wr_head_wdb_slot[p]];
+      assign wr_ready[p] = !wr_empty[p] && wr_order_ok[p] && wr_head_done[p];
     end
 
-    assign rd_pop[p] = i_new_issue && !win_write && (win_part == PART_BITS'(p));
-    assign wr_pop[p] = i_new_issue && win_write && (win_part == PART_BITS'(p));
+    assign rd_pop[p] = i_new_issue && win_grant[p] && !pick_write[p];
+    assign wr_pop[p] = i_new_issue && win_grant[p] && pick_write[p];
   end
 
   // Queued request data, one row per entry. A push writes its row, and a pop that leaves
@@ -462,6 +491,8 @@ module cht_up_port
       .i_lookup_id      (i_s_arid),
       .o_lookup_join    (ar_join),
       .o_lookup_slot    (ar_join_slot),
+      .i_issue_valid    (i_new_issue && !o_new_req.is_write),
+      .i_issue_slot     (o_new_req.order_slot),
       .i_admit_valid    (admit_valid_r && !admit_write_r),
       .i_admit_alloc    (admit_alloc_r),
       .i_admit_id       (admit_id_r),
@@ -482,6 +513,8 @@ module cht_up_port
       .i_lookup_id      (i_s_awid),
       .o_lookup_join    (aw_join),
       .o_lookup_slot    (aw_join_slot),
+      .i_issue_valid    (i_new_issue && o_new_req.is_write),
+      .i_issue_slot     (o_new_req.order_slot),
       .i_admit_valid    (admit_valid_r && admit_write_r),
       .i_admit_alloc    (admit_alloc_r),
       .i_admit_id       (admit_id_r),
@@ -510,6 +543,8 @@ module cht_up_port
       .o_valid         (o_new_valid),
       .o_part          (win_part),
       .o_is_write      (win_write),
+      .o_grant         (win_grant),
+      .o_pick_write    (pick_write),
       .i_issue         (i_new_issue),
       .i_dec           (i_dec),
       .i_release_valid (i_release_valid),
@@ -517,37 +552,64 @@ module cht_up_port
       .i_release_domain(i_release_domain)
   );
 
-  // winner request, full_line known once the data is complete; only an erroneous request needs
-  // its domain from the queue
-  assign win_rd_data = rd_refill[win_part] ? rd_ram_data : rd_head_data[win_part];
-  assign win_wr_data = wr_refill[win_part] ? wr_ram_data : wr_head_data[win_part];
-
+  // Request of each participant in the direction it would take, selected by the one-hot grant.
+  // The full_line flag is known once the data is complete. A head that is being loaded from the
+  // RAM in this cycle gives its data from the RAM output, which is selected once rather than per
+  // queue. A legal request's domain is that of its queue, and the error queue gives it from the
+  // data.
   always_comb begin
-    win_rd_req            = '0;
-    win_rd_req.is_error   = (win_part == ERR_PART);
-    win_rd_req.line       = win_rd_data.line;
-    win_rd_req.first_half = win_rd_data.first_half;
-    win_rd_req.len        = win_rd_data.len;
-    win_rd_req.id         = rd_head_id[win_part];
-    win_rd_req.domain     = win_rd_req.is_error ? win_rd_data.domain : owner_t'(win_part);
-    win_rd_req.order_slot = rd_slot[win_part];
-
-    win_wr_req            = '0;
-    win_wr_req.is_write   = 1'b1;
-    win_wr_req.is_error   = (win_part == ERR_PART);
-    win_wr_req.line       = win_wr_data.line;
-    win_wr_req.first_half = win_wr_data.first_half;
-    win_wr_req.len        = win_wr_data.len;
-    win_wr_req.full_line  = !win_wr_req.is_error && slot_full[wr_head_wdb_slot[win_part]];
-    win_wr_req.id         = wr_head_id[win_part];
-    win_wr_req.domain     = win_wr_req.is_error ? win_wr_data.domain : owner_t'(win_part);
-    win_wr_req.wdb_slot   = wr_head_wdb_slot[win_part];
-    win_wr_req.order_slot = wr_slot[win_part];
+    for (int p = 0; p < PARTS; p++) begin
+      part_req[p]          = '0;
+      part_req[p].is_error = (p == DOMAINS);
+      part_req[p].domain   = (p == DOMAINS) ? '0 : owner_t'(p);
+      if (pick_write[p]) begin
+        part_req[p].is_write   = 1'b1;
+        part_req[p].full_line  = (p != DOMAINS) && slot_full[wr_head_wdb_slot[p]];
+        part_req[p].id         = wr_head_id[p];
+        part_req[p].wdb_slot   = wr_head_wdb_slot[p];
+        part_req[p].order_slot = wr_slot[p];
+        part_data[p]           = wr_head_data[p];
+        part_from_ram[p]       = wr_refill[p];
+        part_alloc[p]          = !(wr_after[p] || wr_join[p]);
+      end else begin
+        part_req[p].id         = rd_head_id[p];
+        part_req[p].order_slot = rd_slot[p];
+        part_data[p]           = rd_head_data[p];
+        part_from_ram[p]       = rd_refill[p];
+        part_alloc[p]          = !(rd_after[p] || rd_join[p]);
+      end
+    end
   end
 
-  assign o_new_req = win_write ? win_wr_req : win_rd_req;
-  assign win_alloc = win_write ? !(wr_after[win_part] || wr_join[win_part]) :
-      !(rd_after[win_part] || rd_join[win_part]);
+  always_comb begin
+    win_req   = '0;
+    win_data  = '0;
+    win_alloc = 1'b0;
+    for (int p = 0; p < PARTS; p++) begin
+      win_req = win_req | ({$bits(req_t) {win_grant[p]}} & part_req[p]);
+      win_data = win_data |
+          ({$bits(ingress_data_t) {win_grant[p] && !part_from_ram[p]}} & part_data[p]);
+      win_alloc = win_alloc | (win_grant[p] && part_alloc[p]);
+    end
+    if ((win_grant & part_from_ram & ~pick_write) != '0) begin
+      win_data = win_data | rd_ram_data;
+    end
+    if ((win_grant & part_from_ram & pick_write) != '0) begin
+      win_data = win_data | wr_ram_data;
+    end
+  end
+
+  always_comb begin
+    o_new_req            = win_req;
+    o_new_req.line       = win_data.line;
+    o_new_req.first_half = win_data.first_half;
+    o_new_req.len        = win_data.len;
+    o_new_req.domain     = win_req.domain | win_data.domain;
+  end
+
+  // ids on the channels against the request admitted in this cycle
+  assign ar_same = (i_s_arid == o_new_req.id);
+  assign aw_same = (i_s_awid == o_new_req.id);
 
   // admission seen by the order tables a cycle late
   always_ff @(posedge i_clk) begin
@@ -608,6 +670,22 @@ module cht_up_port
     wr_pop[ERR_PART] |-> (error_w_ready_r != '0));
   a_one_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({rd_pop, wr_pop}));
+  for (genvar p = 0; p < PARTS; p++) begin : g_head_check
+    a_rd_after :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !rd_empty[p] |-> rd_after[p] == (rd_admit_here[p] && (admit_id_r == rd_head_id[p])));
+    a_wr_after :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !wr_empty[p] |-> wr_after[p] == (wr_admit_here[p] && (admit_id_r == wr_head_id[p])));
+    if (p < DOMAINS) begin : g_done
+      a_wr_done :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !wr_empty[p] |-> wr_head_done[p] == slot_done[wr_head_wdb_slot[p]]);
+    end
+  end
+  a_legal_domain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_new_valid && !win_req.is_error |-> (win_data.domain == '0) || (win_data.domain == win_req.domain));
   a_win_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_new_valid |-> 32'(o_new_req.order_slot) < ORDER_SLOTS);

@@ -3,6 +3,7 @@ module cht_up_queue
 #(
     parameter int unsigned DEPTH = INGRESS_DEPTH,
     parameter bit WRITE = 1'b0,
+    parameter bit ERRORS = 1'b0,
     localparam int unsigned PTR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic i_clk,
@@ -25,6 +26,16 @@ module cht_up_queue
     output order_slot_t o_head_slot,
     output wdb_idx_t    o_head_wdb_slot,
     output logic        o_head_join,
+    output logic        o_head_after,
+    output logic        o_head_done,
+
+    // id of the request offered in this cycle, and whether the id pushed equals it
+    input axi_id_t i_win_id,
+    input logic    i_push_same,
+
+    // write data complete for a slot
+    input logic     i_done_valid,
+    input wdb_idx_t i_done_slot,
 
     // head data, taken from the RAM output in the cycle after a refill
     output ingress_data_t                o_head_data,
@@ -39,7 +50,6 @@ module cht_up_queue
 
     // a request admitted from this queue gives its slot to the queued requests of its id
     input logic        i_admit_valid,
-    input axi_id_t     i_admit_id,
     input order_slot_t i_admit_slot,
 
     // freed slots, their queued joiners have to allocate again
@@ -61,6 +71,7 @@ module cht_up_queue
   logic          [PTR_BITS-1:0] second;
   logic                         head_load;
   logic                         refill;
+  logic          [   DEPTH-1:0] same_r;
 
   function automatic logic [PTR_BITS-1:0] next_ptr(input logic [PTR_BITS-1:0] ptr);
     return (ptr == PTR_BITS'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -69,7 +80,7 @@ module cht_up_queue
   // order state updates
   always_comb begin
     for (int k = 0; k < DEPTH; k++) begin
-      repoint[k] = i_admit_valid && valid_r[k] && (id_r[k] == i_admit_id);
+      repoint[k] = i_admit_valid && valid_r[k] && same_r[k];
       unjoin[k] = join_r[k] && ((i_free_valid[0] && (slot_r[k] == i_free_slot[0])) ||
                                 (i_free_valid[1] && (slot_r[k] == i_free_slot[1])));
     end
@@ -123,9 +134,23 @@ module cht_up_queue
     end
   end
 
-  // write data slots
+  // Each entry registers whether it has the id of the request offered in this cycle, so that
+  // an admission of that request compares no ids when it is registered a cycle later.
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < DEPTH; k++) begin
+      same_r[k] <= (id_r[k] == i_win_id);
+    end
+    if (i_push) begin
+      same_r[tail_r] <= i_push_same;
+    end
+  end
+
+  assign o_head_after = i_admit_valid && valid_r[head_r] && same_r[head_r];
+
+  // write data slots, and whether each entry's data has all arrived
   if (WRITE) begin : g_wdb
     wdb_idx_t [DEPTH-1:0] wdb_slot_r;
+    logic     [DEPTH-1:0] done_r;
 
     always_ff @(posedge i_clk) begin
       if (i_push) begin
@@ -133,14 +158,33 @@ module cht_up_queue
       end
     end
 
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        done_r <= '0;
+      end else begin
+        for (int k = 0; k < DEPTH; k++) begin
+          if (i_done_valid && valid_r[k] && (wdb_slot_r[k] == i_done_slot)) begin
+            done_r[k] <= 1'b1;
+          end
+        end
+        if (i_push) begin
+          done_r[tail_r] <= 1'b0;
+        end
+      end
+    end
+
     assign o_head_wdb_slot = wdb_slot_r[head_r];
+    assign o_head_done     = done_r[head_r];
   end else begin : g_no_wdb
-    // reads carry no write data slot
+    // reads carry no write data
     /* verilator lint_off UNUSEDSIGNAL */
     wdb_idx_t unused_slot;
+    logic     unused_done;
     /* verilator lint_on UNUSEDSIGNAL */
     assign unused_slot     = i_wdb_slot;
+    assign unused_done     = i_done_valid ^ (^i_done_slot);
     assign o_head_wdb_slot = '0;
+    assign o_head_done     = 1'b0;
   end
 
   // Only the head's data is held in flops. A pop that leaves a second entry reads it from the
@@ -165,9 +209,21 @@ module cht_up_queue
     end
   end
 
+  // A domain queue holds legal requests only, whose AxLEN is 0 or 1 and whose domain is that of
+  // the queue, so its head register keeps the low AxLEN bit and no domain.
+  if (ERRORS) begin : g_error_head
+    assign o_head_data = data_r;
+  end else begin : g_legal_head
+    always_comb begin
+      o_head_data            = '0;
+      o_head_data.line       = data_r.line;
+      o_head_data.first_half = data_r.first_half;
+      o_head_data.len[0]     = data_r.len[0];
+    end
+  end
+
   assign o_ram_read    = refill;
   assign o_ram_index   = second;
-  assign o_head_data   = data_r;
   assign o_head_refill = refill_r;
 
   assign o_head_id     = id_r[head_r];
@@ -201,6 +257,9 @@ module cht_up_queue
       shadow_r[tail_r] <= i_data;
     end
   end
+
+  a_legal_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push && !ERRORS |-> i_data.len <= 8'd1);
 
   a_head_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -22,9 +22,11 @@ module cht_up_wdb
     input  logic                 i_s_wlast,
 
     // completion
-    output logic [WDB_SLOTS-1:0] o_slot_done,
-    output logic [WDB_SLOTS-1:0] o_slot_full,
-    output logic                 o_error_done,
+    output logic     [WDB_SLOTS-1:0] o_slot_done,
+    output logic     [WDB_SLOTS-1:0] o_slot_full,
+    output logic                     o_error_done,
+    output logic                     o_done_valid,
+    output wdb_idx_t                 o_done_slot,
 
     // data path
     input  logic       i_rd_valid,
@@ -112,6 +114,8 @@ module cht_up_wdb
   end
 
   assign o_error_done = w_fire && w_last && head_error;
+  assign o_done_valid = w_store && w_last;
+  assign o_done_slot  = head_slot;
 
   // slot flags
   always_ff @(posedge i_clk) begin
