@@ -47,6 +47,13 @@ module cht_up_admit_sva
   logic                                  release_error;
   logic [   DOMAINS-1:0]                 domain_event;
 
+  // a quota written under traffic applies from the second cycle after its APB write
+  logic [   DOMAINS-1:0][QUOTA_BITS-1:0] quota_r;
+
+  always_ff @(posedge i_clk) begin
+    quota_r <= i_quota;
+  end
+
   assign decide = i_dec.valid && (i_dec.op == OP_NEW);
   assign decide_error = decide && i_dec.req.is_error;
   assign keep = (i_dec.kind == DEC_MISS_ALLOC) || (i_dec.kind == DEC_WAIT) ||
@@ -120,7 +127,7 @@ module cht_up_admit_sva
     // a domain at its quota is not admitted, the admission in flight included
     a_quota :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !admit || (pending_r[d] + held_r[d] < COUNT_BITS'(i_quota[d])));
+        !admit || (pending_r[d] + held_r[d] < COUNT_BITS'(quota_r[d])));
 
     // only the domain's own admissions, decisions and releases move its count
     always_ff @(posedge i_clk) begin
