@@ -69,7 +69,7 @@ module cht_dp_cmdq
   } source_e;
 
   // queue
-  cmd_t                        queue_r         [DQ_DEPTH];
+  cmd_t                        queue_r        [DQ_DEPTH];
   logic       [  PTR_BITS-1:0] head_r;
   logic       [  PTR_BITS-1:0] tail_r;
   logic       [  PTR_BITS-1:0] dec_ptr;
@@ -110,7 +110,7 @@ module cht_dp_cmdq
   logic                        fi_write_slot;
   logic                        ex_write_entry;
   logic                        fi_write_entry;
-  logic                        any_array_write;
+  logic                        nxt_write_slot;
   logic                        any_fb_write;
 
   // execute, collect and complete stages
@@ -321,8 +321,6 @@ module cht_dp_cmdq
   assign fi_write_slot = fi_r.valid && fi_r.array_write && (fi_r.slot == cand.slot);
   assign ex_write_entry = ex_r.valid && ex_r.fb_write && (ex_r.entry == cand.entry);
   assign fi_write_entry = fi_r.valid && fi_r.fb_write && (fi_r.entry == cand.entry);
-  assign any_array_write = co_write || (ex_r.valid && ex_r.array_write) ||
-                           (fi_r.valid && fi_r.array_write);
   assign any_fb_write = (ex_r.valid && ex_r.fb_write) || (fi_r.valid && fi_r.fb_write);
 
   assign cand_blocked = (cand.array_read && (co_write || ex_write_slot || fi_write_slot)) ||
@@ -330,8 +328,13 @@ module cht_dp_cmdq
   assign cand_go = cand.valid && !cand_blocked;
 
   // The decision being made issues only when nothing older waits, the MSHR command of this
-  // cycle included. It is checked against stage flags only, to keep its path short.
-  assign nxt_blocked = (nxt_cmd.array_read && any_array_write) || (nxt_cmd.fb_read && any_fb_write);
+  // cycle included. Its slot is compared with the stage registers only, so a read of another
+  // slot waits just for the cycle in which the array is written. Fill buffer reads keep the
+  // stage flags, since only fills read the buffer from a decision.
+  assign nxt_write_slot = (ex_r.valid && ex_r.array_write && (ex_r.slot == nxt_cmd.slot)) ||
+                          (fi_r.valid && fi_r.array_write && (fi_r.slot == nxt_cmd.slot));
+  assign nxt_blocked = (nxt_cmd.array_read && (co_write || nxt_write_slot)) ||
+                       (nxt_cmd.fb_read && any_fb_write);
   assign nxt_go = !staged && !i_mcmd_valid && nxt_cmd.valid && !nxt_blocked;
   assign issue_go = cand_go || nxt_go;
 
