@@ -516,8 +516,11 @@ A command that reads the array is not chosen while a command in X or F writes th
 writes the array, because that write takes the port in the next cycle. A command that reads a fill buffer slot is not
 chosen while a command in X or F writes that slot. A read-merge-write therefore holds a later read of its slot for
 three cycles, and victim reads and FILL installs keep their order with every command around them. The command of
-``dec_nxt`` is checked against stage flags only (any array write in X, F or C, any fill buffer write in X or F) to keep
-the logic behind it short. A decision chosen from ``dec_nxt`` gets its writeback entry a cycle later, at ``dec``, and
+``dec_nxt`` is checked in the same way, with its slot compared against the slots held in ``ex_r`` and ``fi_r``, so the
+compare starts from registers on one side. A read of another slot is therefore held only in the cycle in which the array
+write is loaded. It is then registered in ``dec_cmd_r`` and chosen in the next cycle, one cycle later than it would be
+otherwise. The array write does not give up its cycle to a read. Fill buffer reads from ``dec_nxt`` (FILL and
+FILL_BYPASS) are still checked against stage flags only (any fill buffer write in X or F). A decision chosen from ``dec_nxt`` gets its writeback entry a cycle later, at ``dec``, and
 carries it from X into F. A command chosen from ``dec_cmd_r`` or queued from it takes the entry at that edge.
 
 The free count ``dq_free`` is registered. An op's issue and an arriving MSHR command take a slot at the next edge. A
