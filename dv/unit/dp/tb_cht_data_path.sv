@@ -205,6 +205,9 @@ module tb_cht_data_path;
   int           checked_fill;
   int           latency_checks;
   int           latency_at;
+  bit           latency_timed;
+  int           write_at;
+  bit           write_same;
 
   function automatic line_data_t rand_line();
     line_data_t l;
@@ -408,7 +411,7 @@ module tb_cht_data_path;
           x.rsp.resp = RESP_OKAY;
           x.rsp.data = arr[slot];
           // pushed from the collection register two cycles after the decision register
-          if (latency_at == cyc) x.at = cyc + 2;
+          if (latency_at == cyc && latency_timed) x.at = cyc + 2;
           exp_rsp.push_back(x);
         end else begin
           fb[d.entry] = arr[slot];
@@ -595,6 +598,19 @@ module tb_cht_data_path;
           rsv_wb = needs_wb;
           tb_rsv++;
         end
+      end else if (write_at == cyc + 4 && installed.size() > 1) begin
+        d = '0;
+        d.valid = 1'b1;
+        d.kind = DEC_HIT;
+        d.req = rand_req(1'b1);
+        d.req.wdb_slot = take_wdb(find_wdb());
+        d.bank = arr_bank[installed[write_same ? 0 : 1]];
+        d.set = arr_set[installed[write_same ? 0 : 1]];
+        d.way = arr_way[installed[write_same ? 0 : 1]];
+        pipe[0] = d;
+        pipe_epoch[0] = 1'b0;
+        issue = 1'b1;
+        tb_rsv++;
       end else if (latency_at == cyc + 4 && installed.size() != 0) begin
         d = '0;
         d.valid = 1'b1;
@@ -794,6 +810,9 @@ module tb_cht_data_path;
     tb_rsv = 0;
     traffic = 1'b0;
     latency_at = -1;
+    latency_timed = 1'b1;
+    write_at = -1;
+    write_same = 1'b0;
     r_active = 1'b0;
     b_active = 1'b0;
     w_beat = 0;
@@ -855,7 +874,19 @@ module tb_cht_data_path;
       #1 latency_at = cyc + 6;
       repeat (12) @(posedge clk);
     end
-    if (latency_checks != 4) error($sformatf("%0d latency checks", latency_checks));
+
+    // read hit decided while a write hit is in execute, collect or complete, of another slot or
+    // the same; only another slot in execute or collect is timed, the rest is checked for data
+    for (int k = 1; k <= 3; k++) begin
+      for (int same = 0; same < 2; same++) begin
+        #1 write_at = cyc + 6;
+        write_same = 1'(same);
+        latency_at = cyc + 6 + k;
+        latency_timed = (same == 0) && (k < 3);
+        repeat (14) @(posedge clk);
+      end
+    end
+    if (latency_checks != 6) error($sformatf("%0d latency checks", latency_checks));
     if (exp_rsp.size() != 0) error("latency responses missing");
 
     $display("responses %0d, writebacks %0d, fills %0d, latency checks %0d", checked_rsp,
