@@ -580,16 +580,37 @@ W     --        array write
 A read hit decided in cycle 5 (``dec_nxt``) is in X in cycle 6 and in F in cycle 7, and ``collect_r`` drives its first
 R beat in cycle 8 when the R queue is empty.
 
-A command that reads the array is not chosen while a command in X or F writes the same slot, or while the command in C
-writes the array, because that write takes the port in the next cycle. A command that reads a fill buffer slot is not
-chosen while a command in X or F writes that slot. A read-merge-write therefore holds a later read of its slot for
-three cycles, and victim reads and FILL installs keep their order with every command around them. The command of
-``dec_nxt`` is checked in the same way, with its slot compared against the slots held in ``ex_r`` and ``fi_r``, so the
-compare starts from registers on one side. A read of another slot is therefore held only in the cycle in which the array
-write is loaded. It is then registered in ``dec_cmd_r`` and chosen in the next cycle, one cycle later than it would be
-otherwise. The array write does not give up its cycle to a read. Fill buffer reads from ``dec_nxt`` (FILL and
-FILL_BYPASS) are still checked against stage flags only (any fill buffer write in X or F). A decision chosen from ``dec_nxt`` gets its writeback entry a cycle later, at ``dec``, and
+A command that reads the array is not chosen while a command in X, F or C writes the same slot. A command that reads a
+fill buffer slot is not chosen while a command in X or F writes that slot. A read-merge-write therefore holds a later
+read of its slot for three cycles, and victim reads and FILL installs keep their order with every command around them.
+The command of ``dec_nxt`` is checked in the same way, with its slot compared against the slots held in ``ex_r``,
+``fi_r``, ``co_r`` and the parked write register, so the compare starts from registers on one side. Fill buffer reads
+from ``dec_nxt`` (FILL and FILL_BYPASS) are still checked against stage flags only (any fill buffer write in X or F). A
+decision chosen from ``dec_nxt`` gets its writeback entry a cycle later, at ``dec``, and
 carries it from X into F. A command chosen from ``dec_cmd_r`` or queued from it takes the entry at that edge.
+
+Parked write
+~~~~~~~~~~~~
+
+A read that is chosen in the cycle in which the command in C loads its array write takes the array port, and the write
+is parked with its merged line and slot. The parked write is loaded into the array command registers in the next cycle
+in which no read is chosen and no command in C writes. A read of another slot is therefore not delayed by an array
+write, and a read hit decided in the C cycle of a write hit keeps the 8-cycle first beat of an idle R queue.
+
+================ ===================================================================================
+Register         Contents
+================ ===================================================================================
+``pend_valid_r`` a write is parked (reset to zero)
+``pend_slot_r``  array slot of the parked write
+``pend_data_r``  merged line of the parked write
+================ ===================================================================================
+
+At most one write is parked. While one is held, the command in C writes the array in its own cycle and reads wait
+for that cycle. A command that reads the parked slot is not chosen until the parked write has been loaded, so it reads
+the new line from the array. A command in C that writes the parked slot writes the array directly and the parked write
+is dropped, because the newer line replaces it and every read of that slot in between was held. Assertions in
+``cht_dp_cmdq`` check one array access a cycle, that a write is parked only into an empty register, that a C-stage
+write is either loaded or parked, and that a parked write is kept until it is loaded or replaced.
 
 The free count ``dq_free`` is registered. An op's issue and an arriving MSHR command take a slot at the next edge. A
 slot is returned at the end of the cycle after its command is chosen, or after a decision that needs no command, so the
@@ -615,8 +636,9 @@ A registered multiplexer per group was not used because it adds a cycle, which w
 after the split, the limit itself.
 
 The tag and state rows change at the decision, and the array write of a FILL or a write hit lands in stage W, at least
-three cycles later. A testbench that compares the data array with the tag rows through the RAM models must therefore
-let the block settle for a few cycles after the last response (``Harness::drain`` waits 50).
+three cycles later, or later still when it is parked. A testbench that compares the data array with the tag rows through
+the RAM models must therefore let the block settle for a few cycles after the last response (``Harness::drain`` waits
+50).
 
 Response queues
 ~~~~~~~~~~~~~~~

@@ -123,9 +123,19 @@ module cht_dp_cmdq
   cmd_t                        co_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                        co_write;
+  logic                        co_busy;
+  logic                        read_go;
+  logic                        write_park;
+  logic                        pend_drain;
+  logic                        pend_supersede;
   line_data_t                  collect_line;
   line_data_t                  collect_r;
   line_data_t                  merged_line;
+
+  // parked write
+  logic                        pend_valid_r;
+  slot_t                       pend_slot_r;
+  line_data_t                  pend_data_r;
 
   function automatic logic [PTR_BITS-1:0] next_ptr(input logic [PTR_BITS-1:0] ptr);
     return (ptr == PTR_BITS'(DQ_DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -317,23 +327,27 @@ module cht_dp_cmdq
 
   // read-before-write hazards against the commands in flight
   assign co_write = co_r.valid && co_r.array_write;
+  assign co_busy = co_write && pend_valid_r;
   assign ex_write_slot = ex_r.valid && ex_r.array_write && (ex_r.slot == cand.slot);
   assign fi_write_slot = fi_r.valid && fi_r.array_write && (fi_r.slot == cand.slot);
   assign ex_write_entry = ex_r.valid && ex_r.fb_write && (ex_r.entry == cand.entry);
   assign fi_write_entry = fi_r.valid && fi_r.fb_write && (fi_r.entry == cand.entry);
   assign any_fb_write = (ex_r.valid && ex_r.fb_write) || (fi_r.valid && fi_r.fb_write);
 
-  assign cand_blocked = (cand.array_read && (co_write || ex_write_slot || fi_write_slot)) ||
+  assign cand_blocked = (cand.array_read && (co_busy || ex_write_slot || fi_write_slot ||
+                                             (co_write && (co_r.slot == cand.slot)) ||
+                                             (pend_valid_r && (pend_slot_r == cand.slot)))) ||
                         (cand.fb_read && (ex_write_entry || fi_write_entry));
   assign cand_go = cand.valid && !cand_blocked;
 
   // The decision being made issues only when nothing older waits, the MSHR command of this
-  // cycle included. Its slot is compared with the stage registers only, so a read of another
-  // slot waits just for the cycle in which the array is written. Fill buffer reads keep the
-  // stage flags, since only fills read the buffer from a decision.
+  // cycle included. Fill buffer reads keep the stage flags, since only fills read the buffer
+  // from a decision.
   assign nxt_write_slot = (ex_r.valid && ex_r.array_write && (ex_r.slot == nxt_cmd.slot)) ||
-                          (fi_r.valid && fi_r.array_write && (fi_r.slot == nxt_cmd.slot));
-  assign nxt_blocked = (nxt_cmd.array_read && (co_write || nxt_write_slot)) ||
+                          (fi_r.valid && fi_r.array_write && (fi_r.slot == nxt_cmd.slot)) ||
+                          (co_write && (co_r.slot == nxt_cmd.slot)) ||
+                          (pend_valid_r && (pend_slot_r == nxt_cmd.slot));
+  assign nxt_blocked = (nxt_cmd.array_read && (co_busy || nxt_write_slot)) ||
                        (nxt_cmd.fb_read && any_fb_write);
   assign nxt_go = !staged && !i_mcmd_valid && nxt_cmd.valid && !nxt_blocked;
   assign issue_go = cand_go || nxt_go;
@@ -424,10 +438,37 @@ module cht_dp_cmdq
     end
   end
 
+  // A read that wants the array in the cycle of a write takes it, and the write is parked with
+  // its line until the array is next idle. Reads of the parked slot wait for it to drain, and a
+  // later write of that slot replaces it, so writes to one slot land in order.
+  assign read_go = (cand_go && cand.array_read) || (nxt_go && nxt_cmd.array_read);
+  assign write_park = co_write && read_go;
+  assign pend_drain = pend_valid_r && !co_write && !read_go;
+  assign pend_supersede = pend_valid_r && co_write && (co_r.slot == pend_slot_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= 1'b0;
+    end else if (write_park) begin
+      pend_valid_r <= 1'b1;
+    end else if (pend_drain || pend_supersede) begin
+      pend_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_park) begin
+      pend_slot_r <= co_r.slot;
+      pend_data_r <= merged_line;
+    end
+  end
+
   // execute: the array is addressed from its own input registers, the fill buffer from ex_r
-  assign o_array_en = co_write || (cand_go && cand.array_read) || (nxt_go && nxt_cmd.array_read);
-  assign o_array_we = co_write;
-  assign o_array_addr = co_write ? co_r.slot : (staged ? cand.slot : nxt_cmd.slot);
+  assign o_array_en = co_write || pend_valid_r || read_go;
+  assign o_array_we = (co_write || pend_valid_r) && !read_go;
+  assign o_array_addr = read_go ? (staged ? cand.slot : nxt_cmd.slot) :
+      (co_write ? co_r.slot : pend_slot_r);
+  assign o_array_wdata = co_write ? merged_line : pend_data_r;
   assign o_fb_re = ex_r.valid && ex_r.fb_read;
   assign o_fb_raddr = ex_r.entry;
 
@@ -453,7 +494,6 @@ module cht_dp_cmdq
     end
   end
 
-  assign o_array_wdata      = merged_line;
   assign o_fb_we            = co_r.valid && co_r.fb_write;
   assign o_fb_waddr         = co_r.entry;
   assign o_fb_wdata         = merged_line;
@@ -522,8 +562,28 @@ module cht_dp_cmdq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     nxt_go |-> (queue_empty && !mcmd_r.valid && !dec_cmd_r.valid && !i_mcmd_valid));
   a_array_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_go && o_array_we));
+  a_park_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_park |-> !pend_valid_r);
+  a_park_no_loss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(co_write && ((cand_go && cand.array_read) || (nxt_go && nxt_cmd.array_read))));
+    (co_write && !(o_array_we && (o_array_addr == co_r.slot))) |=> (pend_valid_r &&
+      (pend_slot_r == $past(
+      co_r.slot
+  )) && (pend_data_r == $past(
+      merged_line
+  ))));
+  a_park_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pend_valid_r && !(o_array_we && (o_array_addr == pend_slot_r)) &&
+      !(co_write && (co_r.slot == pend_slot_r))) |=> (pend_valid_r && $stable(
+      pend_slot_r
+  ) && $stable(
+      pend_data_r
+  )));
+  a_park_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pend_valid_r |-> !(read_go && (o_array_addr == pend_slot_r)));
   a_fb_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_fb_we && o_fb_re && (o_fb_waddr == o_fb_raddr)));

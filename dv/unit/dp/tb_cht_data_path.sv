@@ -206,6 +206,7 @@ module tb_cht_data_path;
   int           latency_checks;
   int           latency_at;
   bit           latency_timed;
+  int           follow_at;
   int           write_at;
   bit           write_same;
 
@@ -623,6 +624,18 @@ module tb_cht_data_path;
         pipe_epoch[0] = 1'b0;
         issue = 1'b1;
         tb_rsv++;
+      end else if (follow_at == cyc + 4 && installed.size() > 1) begin
+        d = '0;
+        d.valid = 1'b1;
+        d.kind = DEC_HIT;
+        d.req = rand_req(1'b0);
+        d.bank = arr_bank[installed[1]];
+        d.set = arr_set[installed[1]];
+        d.way = arr_way[installed[1]];
+        pipe[0] = d;
+        pipe_epoch[0] = 1'b0;
+        issue = 1'b1;
+        tb_rsv++;
       end
 
       // mshr command
@@ -811,6 +824,7 @@ module tb_cht_data_path;
     traffic = 1'b0;
     latency_at = -1;
     latency_timed = 1'b1;
+    follow_at = -1;
     write_at = -1;
     write_same = 1'b0;
     r_active = 1'b0;
@@ -876,17 +890,28 @@ module tb_cht_data_path;
     end
 
     // read hit decided while a write hit is in execute, collect or complete, of another slot or
-    // the same; only another slot in execute or collect is timed, the rest is checked for data
+    // the same; a read of another slot is timed, a read of the same slot is checked for data
     for (int k = 1; k <= 3; k++) begin
       for (int same = 0; same < 2; same++) begin
         #1 write_at = cyc + 6;
         write_same = 1'(same);
         latency_at = cyc + 6 + k;
-        latency_timed = (same == 0) && (k < 3);
+        latency_timed = (same == 0);
         repeat (14) @(posedge clk);
       end
     end
-    if (latency_checks != 6) error($sformatf("%0d latency checks", latency_checks));
+
+    // read of another slot in the complete cycle of a write hit, then a read of the written slot
+    // while its write may still be parked
+    for (int f = 1; f <= 3; f++) begin
+      #1 write_at = cyc + 6;
+      write_same = 1'b0;
+      latency_at = cyc + 9;
+      latency_timed = 1'b1;
+      follow_at = cyc + 9 + f;
+      repeat (16) @(posedge clk);
+    end
+    if (latency_checks != 10) error($sformatf("%0d latency checks", latency_checks));
     if (exp_rsp.size() != 0) error("latency responses missing");
 
     $display("responses %0d, writebacks %0d, fills %0d, latency checks %0d", checked_rsp,
