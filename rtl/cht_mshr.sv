@@ -83,9 +83,7 @@ module cht_mshr
   logic                                             fill_done_err;
   mshr_idx_t                                        fb_release_entry;
   wb_idx_t                                          wb_set_idx;
-  line_addr_t                                       wb_set_line;
   wb_idx_t                                          wb_clr_idx;
-  line_addr_t     [WB_ENTRIES-1:0]                  wb_line;
 
   // entry status
   logic           [     MSHRS-1:0]                  free;
@@ -129,7 +127,18 @@ module cht_mshr
   logic           [     MSHRS-1:0]                  wait_match;
   logic           [     MSHRS-1:0]                  serve_candidate;
 
-  logic           [WB_ENTRIES-1:0]                  alloc_hazard;
+  logic           [WB_ENTRIES-1:0]                  wb_match;
+  logic                                             alloc_decision;
+  logic                                             check_valid;
+  mshr_idx_t                                        check_entry;
+  line_addr_t                                       check_line;
+  logic                                             check_retry;
+  logic                                             check_hit;
+  logic                                             read_dropped;
+  logic                                             check_grant;
+  line_addr_t                                       match_line;
+  logic           [     MSHRS-1:0]                  stale;
+  logic           [     MSHRS-1:0]                  check;
   logic           [     MSHRS-1:0]                  dec_on_entry;
   logic           [     MSHRS-1:0]                  dec_on_source;
   logic           [     MSHRS-1:0]                  dec_on_pred;
@@ -155,8 +164,6 @@ module cht_mshr
   logic                                             view_commit_r;
   seq_t                                             view_done;
   logic                                             view_due_r;
-  logic                                             decide_valid_r;
-  line_addr_t                                       decide_line_r;
   logic                                             claim_nxt;
   logic                                             wb_coming;
   logic           [     MSHRS-1:0]                  claim_r;
@@ -167,7 +174,7 @@ module cht_mshr
   mshr_idx_t                                        cam_line_entry;
   mshr_idx_t                                        cam_wait_tail;
   logic                                             same_line;
-  logic           [     MSHRS-1:0]                  cam_line_hit_r;
+  logic                                             cam_line_hit_r;
   mshr_idx_t                                        cam_line_entry_r;
   logic                                             cam_wait_hit_r;
   mshr_idx_t                                        cam_wait_tail_r;
@@ -188,7 +195,6 @@ module cht_mshr
   mshr_idx_t                                        pick_index;
   logic                                             serve_pick_valid;
   mshr_idx_t                                        serve_pick;
-  logic                                             serve_write_r;
   logic                                             release_pick_valid;
   mshr_idx_t                                        release_pick;
   logic                                             release_valid_r;
@@ -232,16 +238,12 @@ module cht_mshr
   always_comb begin
     compare_op       = i_compare_valid ? i_compare_op : '0;
     decide_op        = i_decide_valid ? i_decide_op : '0;
-    decision         = i_dec_nxt.valid ? i_dec_nxt : '0;
+    decision         = i_dec_nxt;
     fill_done_entry  = i_fill_done_valid ? i_fill_done_entry : '0;
     fill_done_err    = i_fill_done_valid && i_fill_done_err;
     fb_release_entry = i_fb_release_valid ? i_fb_release_entry : '0;
     wb_set_idx       = i_wb_set_valid ? i_wb_set_idx : '0;
-    wb_set_line      = i_wb_set_valid ? i_wb_set_line : '0;
     wb_clr_idx       = i_wb_clr_valid ? i_wb_clr_idx : '0;
-    for (int k = 0; k < WB_ENTRIES; k++) begin
-      wb_line[k] = i_wb_line_valid[k] ? i_wb_line[k] : '0;
-    end
   end
 
   // entries named by the decision, decoded once for the file
@@ -263,16 +265,16 @@ module cht_mshr
         .i_walking         (i_walking),
         .i_compare_line    (i_compare_op.req.line),
         .i_dec_nxt         (decision),
-        .i_alloc_hazard    (alloc_hazard),
+        .i_wb_match        (wb_match),
         .i_dec_on_entry    (dec_on_entry[e]),
         .i_dec_on_source   (dec_on_source[e]),
         .i_dec_on_pred     (dec_on_pred[e]),
         .i_wb_set_valid    (i_wb_set_valid),
         .i_wb_block        (wb_coming_r),
-        .i_wb_set_idx      (wb_set_idx),
-        .i_wb_set_line     (wb_set_line),
         .i_wb_clr_valid    (i_wb_clr_valid),
         .i_wb_clr_idx      (wb_clr_idx),
+        .i_check           (check[e]),
+        .i_check_retry     (read_dropped),
         .i_fill_done_valid (i_fill_done_valid),
         .i_fill_done_entry (fill_done_entry),
         .i_fill_done_err   (fill_done_err),
@@ -304,6 +306,7 @@ module cht_mshr
         .o_waiting         (waiting[e]),
         .o_tail            (tail[e]),
         .o_hazard          (hazard[e]),
+        .o_stale           (stale[e]),
         .o_line            (line[e]),
         .o_owner           (owner[e]),
         .o_dirty           (dirty[e]),
@@ -460,11 +463,12 @@ module cht_mshr
     end
   end
 
-  assign same_line = i_compare_valid && decide_valid_r && (i_compare_op.req.line == decide_line_r);
+  assign same_line = i_compare_valid && i_decide_valid &&
+      (i_compare_op.req.line == i_decide_op.req.line);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cam_line_hit_r    <= '0;
+      cam_line_hit_r    <= 1'b0;
       cam_line_entry_r  <= '0;
       cam_wait_tail_r   <= '0;
       cam_wait_hit_r    <= 1'b0;
@@ -472,14 +476,12 @@ module cht_mshr
       cam_free_second_r <= '0;
       same_line_r       <= 1'b0;
       claim_r           <= '0;
-      decide_valid_r    <= 1'b0;
-      decide_line_r     <= '0;
       ahead_valid_r     <= 1'b0;
       ahead_op_r        <= OP_NONE;
       ahead_kind_r      <= DEC_NONE;
       ahead_entry_r     <= '0;
     end else begin
-      cam_line_hit_r    <= line_hit & {MSHRS{i_compare_valid}};
+      cam_line_hit_r    <= i_compare_valid && (line_hit != '0);
       cam_line_entry_r  <= cam_line_entry & {MSHR_BITS{i_compare_valid}};
       cam_wait_tail_r   <= cam_wait_tail & {MSHR_BITS{i_compare_valid}};
       cam_wait_hit_r    <= i_compare_valid && (wait_match != '0);
@@ -487,8 +489,6 @@ module cht_mshr
       cam_free_second_r <= free_second;
       same_line_r       <= same_line;
       claim_r           <= line_hit & {MSHRS{claim_nxt}};
-      decide_valid_r    <= i_compare_valid;
-      decide_line_r     <= i_compare_op.req.line;
       ahead_valid_r     <= decision.valid;
       ahead_op_r        <= decision.op;
       ahead_kind_r      <= decision.kind;
@@ -558,7 +558,7 @@ module cht_mshr
 
   always_comb begin
     o_view = '0;
-    o_view.line_hit = ahead_alloc || ((cam_line_hit_r != '0) && live[cam_line_entry_r]);
+    o_view.line_hit = ahead_alloc || (cam_line_hit_r && live[cam_line_entry_r]);
     o_view.line_entry = ahead_alloc ? ahead_entry_r : cam_line_entry_r;
     o_view.line_accepts = o_view.line_hit && accepts[o_view.line_entry];
     o_view.line_next_target = next_target[o_view.line_entry];
@@ -575,13 +575,24 @@ module cht_mshr
   assign claim_nxt = i_compare_valid && ((compare_op.op == OP_NEW) || (compare_op.op == OP_REPLAY));
   assign claim = claim_r;
 
-  // hazards of an entry allocated at this edge
+  // writeback lines against the line of an entry allocated at this edge, else against the line
+  // of a stale entry's offer, which then waits a cycle for a decision that does not allocate
+  assign alloc_decision = i_dec_nxt.valid && (i_dec_nxt.kind == DEC_MISS_ALLOC);
+  assign check_grant = check_valid && !alloc_decision;
+  assign match_line = check_grant ? check_line : i_decide_op.req.line;
+
   always_comb begin
     for (int k = 0; k < WB_ENTRIES; k++) begin
-      alloc_hazard[k] = (i_wb_line_valid[k] && (wb_line[k] == decide_line_r)) ||
-          (i_wb_set_valid && (wb_set_idx == wb_idx_t'(k)) && (wb_set_line == decide_line_r));
+      wb_match[k] = (i_wb_line_valid[k] && (i_wb_line[k] == match_line)) ||
+          (i_wb_set_valid && (wb_set_idx == wb_idx_t'(k)) && (i_wb_set_line == match_line));
+    end
+    for (int e = 0; e < MSHRS; e++) begin
+      check[e] = check_grant && (check_entry == mshr_idx_t'(e));
     end
   end
+
+  assign check_hit = wb_match != '0;
+  assign read_dropped = check_retry && check_hit;
 
   // wake events
   assign dec_line_end = decision.valid &&
@@ -625,6 +636,13 @@ module cht_mshr
       .i_owner          (owner),
       .i_dirty          (dirty),
       .i_hazard         (hazard),
+      .i_stale          (stale),
+      .o_check_valid    (check_valid),
+      .o_check_entry    (check_entry),
+      .o_check_line     (check_line),
+      .o_check_retry    (check_retry),
+      .i_check_grant    (check_grant),
+      .i_check_hit      (check_hit),
       .i_line           (line),
       .o_ar_grant       (ar_grant),
       .o_fill_grant     (fill_grant),
@@ -651,10 +669,10 @@ module cht_mshr
   // with the target's row.
   assign r_space = i_r_free >= ($clog2(
       RQ_LINES + 1
-  ))'(SERVE_ROOM + PICK_ROOM + 32'(serve_pick_valid && !serve_write_r));
+  ))'(SERVE_ROOM + PICK_ROOM + 32'(serve_pick_valid && !serve_ticket.is_write));
   assign b_space = i_b_free >= ($clog2(
       BQ_DEPTH + 1
-  ))'(SERVE_ROOM + PICK_ROOM + 32'(serve_pick_valid && serve_write_r));
+  ))'(SERVE_ROOM + PICK_ROOM + 32'(serve_pick_valid && serve_ticket.is_write));
   assign dq_space = i_dq_free >= ($clog2(
       DQ_DEPTH + 1
   ))'(QUEUE_ROOM + PICK_ROOM + 32'(mcmd_valid_r) + 32'(serve_pick_valid));
@@ -684,11 +702,9 @@ module cht_mshr
     if (!i_rst_n) begin
       serve_pick_valid <= 1'b0;
       serve_pick       <= '0;
-      serve_write_r    <= 1'b0;
     end else begin
       serve_pick_valid <= pick_valid;
       serve_pick       <= pick_index;
-      serve_write_r    <= next_ticket[pick_index].is_write;
     end
   end
 
@@ -706,8 +722,8 @@ module cht_mshr
     end
   end
 
-  assign o_rsv_r = serve_pick_valid && !serve_write_r;
-  assign o_rsv_b = serve_pick_valid && serve_write_r;
+  assign o_rsv_r = serve_pick_valid && !serve_ticket.is_write;
+  assign o_rsv_b = serve_pick_valid && serve_ticket.is_write;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -796,10 +812,6 @@ module cht_mshr
   assign decide_seq = (decide_op.op == OP_REPLAY) ? decide_op.ticket.seq :
       issue_count[decide_write][decide_slot];
 
-  a_decide_follows_compare :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (decide_valid_r == i_decide_valid) &&
-      (!i_decide_valid || (decide_line_r == i_decide_op.req.line)));
   a_view_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_decide_valid |-> (o_view.next_ticket.slot == decide_slot) &&
@@ -807,9 +819,10 @@ module cht_mshr
       (view_done == done_count[decide_write][decide_slot]) &&
       (o_view.due == (decide_seq == done_count[decide_write][decide_slot])));
   a_view_claim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    claim == (cam_line_hit_r & {MSHRS{i_decide_valid &&
-      ((decide_op.op == OP_NEW) || (decide_op.op == OP_REPLAY))}}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      claim
+  ) && ((claim != '0) == (cam_line_hit_r && i_decide_valid &&
+                          ((decide_op.op == OP_NEW) || (decide_op.op == OP_REPLAY)))));
 
   // the forwarded view against a CAM of the live entries
   always_comb begin
@@ -861,7 +874,7 @@ module cht_mshr
     serve_pick_valid |->
       (i_dq_free >= ($clog2(
       DQ_DEPTH + 1
-  ))'(QUEUE_ROOM + 32'(mcmd_valid_r))) && (serve_write_r ? (i_b_free >= ($clog2(
+  ))'(QUEUE_ROOM + 32'(mcmd_valid_r))) && (serve_ticket.is_write ? (i_b_free >= ($clog2(
       BQ_DEPTH + 1
   ))'(SERVE_ROOM)) : (i_r_free >= ($clog2(
       RQ_LINES + 1
@@ -873,9 +886,6 @@ module cht_mshr
     o_release_valid |-> release_request[release_entry_r] &&
       (o_release_error == head_error[release_entry_r]) &&
       (o_release_domain == token_domain[release_entry_r]));
-  a_serve_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    serve_pick_valid |-> serve_write_r == serve_ticket.is_write);
   a_serve_still_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     serve_pick_valid |-> serve_request[serve_pick] && due[serve_pick] &&

@@ -13,20 +13,20 @@ module cht_mshr_entry
     // placement fields of the decision are for the arrays
     input dec_t                        i_dec_nxt,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [WB_ENTRIES-1:0] i_alloc_hazard,
+    input logic       [WB_ENTRIES-1:0] i_wb_match,
 
     // decision on this entry, from its source entry, and naming it as predecessor
     input logic i_dec_on_entry,
     input logic i_dec_on_source,
     input logic i_dec_on_pred,
 
-    // writeback hazards
-    input logic       i_wb_set_valid,
-    input logic       i_wb_block,
-    input wb_idx_t    i_wb_set_idx,
-    input line_addr_t i_wb_set_line,
-    input logic       i_wb_clr_valid,
-    input wb_idx_t    i_wb_clr_idx,
+    // writeback hazards, and the line check of this entry's memory read or FILL offer
+    input logic    i_wb_set_valid,
+    input logic    i_wb_block,
+    input logic    i_wb_clr_valid,
+    input wb_idx_t i_wb_clr_idx,
+    input logic    i_check,
+    input logic    i_check_retry,
 
     // data path events
     input logic      i_fill_done_valid,
@@ -71,6 +71,7 @@ module cht_mshr_entry
     output logic        o_waiting,
     output logic        o_tail,
     output logic        o_hazard,
+    output logic        o_stale,
     output line_addr_t  o_line,
     output owner_t      o_owner,
     output logic        o_dirty,
@@ -132,6 +133,8 @@ module cht_mshr_entry
   logic           [COUNT_BITS-1:0] served_nxt;
   logic           [WB_ENTRIES-1:0] hazard_r;
   logic           [WB_ENTRIES-1:0] hazard_nxt;
+  logic                            stale_r;
+  logic                            stale_nxt;
   mshr_idx_t                       pred_r;
   mshr_idx_t                       pred_nxt;
   logic                            pred_wait_r;
@@ -149,7 +152,6 @@ module cht_mshr_entry
   logic                            loading_nxt;
 
   logic                            live;
-  logic                            wb_set_hit;
   logic                            on_entry;
   logic                            on_source;
   logic                            replay;
@@ -165,7 +167,6 @@ module cht_mshr_entry
   // state classes
   assign live = (state_r == ST_PROBE) || (state_r == ST_MISS) || (state_r == ST_READY) ||
       (state_r == ST_FILLQ) || (state_r == ST_FILLING);
-  assign wb_set_hit = i_wb_set_valid && live && (line_r == i_wb_set_line);
 
   // decision decode
   assign on_entry = i_dec_on_entry;
@@ -186,6 +187,7 @@ module cht_mshr_entry
     count_nxt      = count_r;
     served_nxt     = served_r;
     hazard_nxt     = hazard_r;
+    stale_nxt      = stale_r;
     pred_nxt       = pred_r;
     pred_wait_nxt  = pred_wait_r;
     wake_nxt       = wake_r;
@@ -262,7 +264,8 @@ module cht_mshr_entry
             issued_nxt     = 1'b0;
             count_nxt      = COUNT_BITS'(1);
             served_nxt     = '0;
-            hazard_nxt     = i_alloc_hazard;
+            hazard_nxt     = i_wb_match;
+            stale_nxt      = 1'b0;
           end
         end
         DEC_MISS_MERGE: begin
@@ -319,8 +322,18 @@ module cht_mshr_entry
     end
 
     // writeback hazards
-    if (wb_set_hit) begin
-      hazard_nxt[i_wb_set_idx] = 1'b1;
+    // The file compares no writeback line with the entries. An announcement makes every live
+    // entry stale, and the line of a stale entry is compared when its memory read or FILL is
+    // offered, which covers the announcement of that cycle.
+    if (i_wb_set_valid && live) begin
+      stale_nxt = 1'b1;
+    end
+    if (i_check) begin
+      stale_nxt  = 1'b0;
+      hazard_nxt = hazard_nxt | i_wb_match;
+      if (i_check_retry) begin
+        issued_nxt = 1'b0;
+      end
     end
     if (i_wb_clr_valid) begin
       hazard_nxt[i_wb_clr_idx] = 1'b0;
@@ -381,7 +394,7 @@ module cht_mshr_entry
       count_r      <= '0;
       served_r     <= '0;
       hazard_r     <= '0;
-      pred_r       <= '0;
+      stale_r      <= 1'b0;
       pred_wait_r  <= 1'b0;
       wake_r       <= 1'b0;
       tail_r       <= 1'b0;
@@ -396,7 +409,7 @@ module cht_mshr_entry
       count_r      <= count_nxt;
       served_r     <= served_nxt;
       hazard_r     <= hazard_nxt;
-      pred_r       <= pred_nxt;
+      stale_r      <= stale_nxt;
       pred_wait_r  <= pred_wait_nxt;
       wake_r       <= wake_nxt;
       tail_r       <= tail_nxt;
@@ -405,36 +418,29 @@ module cht_mshr_entry
     end
   end
 
-  // The line is reset although it is written before use, because the CAMs and the writeback
-  // compare read it in every cycle and the request logic must leave reset known.
+  // line, request fields and predecessor, written before use
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_r <= '0;
-    end else begin
-      line_r <= line_nxt;
+    line_r  <= line_nxt;
+    owner_r <= owner_nxt;
+    pred_r  <= pred_nxt;
+  end
+
+  // next ticket, written before the entry asks for service
+  always_ff @(posedge i_clk) begin
+    if (fresh) begin
+      next_ticket_r.is_write <= i_incoming.is_write;
+      next_ticket_r.ticket   <= i_incoming.ticket;
+    end else if (loading_r) begin
+      next_ticket_r <= i_load_ticket;
     end
   end
 
-  // request fields, written before use
-  always_ff @(posedge i_clk) begin
-    owner_r <= owner_nxt;
-  end
-
-  // next ticket, and the head fields that a release and a held push read
+  // error bit of target 0, for a held push and the release
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_ticket_r <= '0;
-      head_error_r  <= 1'b0;
-    end else begin
-      if (fresh) begin
-        next_ticket_r.is_write <= i_incoming.is_write;
-        next_ticket_r.ticket   <= i_incoming.ticket;
-      end else if (loading_r) begin
-        next_ticket_r <= i_load_ticket;
-      end
-      if (i_write && (i_write_index == '0)) begin
-        head_error_r <= i_incoming.is_error;
-      end
+      head_error_r <= 1'b0;
+    end else if (i_write && (i_write_index == '0)) begin
+      head_error_r <= i_incoming.is_error;
     end
   end
 
@@ -454,6 +460,7 @@ module cht_mshr_entry
   assign o_wait_hit = o_waiting && (line_r == i_compare_line);
   assign o_tail = tail_r;
   assign o_hazard = |hazard_r;
+  assign o_stale = stale_r;
   assign o_line = line_r;
   assign o_owner = owner_r;
   assign o_dirty = dirty_r;
@@ -512,6 +519,12 @@ module cht_mshr_entry
   a_ar_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ar_grant |-> (state_r == ST_MISS) && !issued_r && (hazard_r == '0));
+  a_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_check |-> stale_r && (((state_r == ST_MISS) && issued_r) || (state_r == ST_FILLQ)));
+  a_check_retry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_check && i_check_retry |-> (state_r == ST_MISS) && issued_r);
   a_fill_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill_grant |-> (state_r == ST_FILLQ) && (hazard_r == '0));

@@ -25,6 +25,15 @@ module cht_mshr_offer
     input logic       [MSHRS-1:0] i_hazard,
     input line_addr_t [MSHRS-1:0] i_line,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [MSHRS-1:0] i_stale,
+
+    // line check of a stale entry's offer against the writeback lines
+    output logic       o_check_valid,
+    output mshr_idx_t  o_check_entry,
+    output line_addr_t o_check_line,
+    output logic       o_check_retry,
+    input  logic       i_check_grant,
+    input  logic       i_check_hit,
 
     // grants to the entries
     output logic [MSHRS-1:0] o_ar_grant,
@@ -65,6 +74,10 @@ module cht_mshr_offer
   mshr_idx_t              ar_pick;
   logic                   ar_load;
   logic                   ar_valid_r;
+  logic                   ar_hold_r;
+  logic                   ar_check;
+  logic                   fill_check;
+  logic                   fill_drop;
   mshr_idx_t              ar_entry_r;
   line_addr_t             ar_line;
   logic                   fill_pick_valid;
@@ -98,7 +111,7 @@ module cht_mshr_offer
       .o_index  (ar_pick)
   );
 
-  assign ar_load = ar_pick_valid && (!ar_valid_r || i_m_arready);
+  assign ar_load = ar_pick_valid && (!ar_valid_r || (i_m_arready && !ar_hold_r));
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
@@ -106,13 +119,22 @@ module cht_mshr_offer
     end
   end
 
+  // A stale entry's read is held for a cycle while its line is checked, and is dropped when a
+  // writeback of the line is found.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_valid_r <= 1'b0;
+      ar_hold_r  <= 1'b0;
       ar_entry_r <= '0;
     end else if (ar_load) begin
       ar_valid_r <= 1'b1;
+      ar_hold_r  <= i_stale[ar_pick];
       ar_entry_r <= ar_pick;
+    end else if (ar_hold_r) begin
+      if (i_check_grant) begin
+        ar_valid_r <= !i_check_hit;
+        ar_hold_r  <= 1'b0;
+      end
     end else if (i_m_arready) begin
       ar_valid_r <= 1'b0;
     end
@@ -132,7 +154,7 @@ module cht_mshr_offer
       .i_wdata(i_head_line)
   );
 
-  assign o_m_arvalid = ar_valid_r;
+  assign o_m_arvalid = ar_valid_r && !ar_hold_r;
   assign o_m_arid    = ID_BITS'(ar_entry_r);
   assign o_m_araddr  = {ar_line, {OFFSET_BITS{1'b0}}};
   assign o_m_arlen   = AR_LEN;
@@ -175,7 +197,7 @@ module cht_mshr_offer
       fill_offer_valid_r <= fill_pick_valid;
       fill_offer_r       <= fill_pick;
     end else begin
-      fill_offer_valid_r <= fill_ready[fill_offer_r];
+      fill_offer_valid_r <= fill_ready[fill_offer_r] && !fill_drop;
     end
   end
 
@@ -192,8 +214,17 @@ module cht_mshr_offer
       .i_wdata(i_head_line)
   );
 
+  // line check, the read first
+  assign ar_check = ar_valid_r && ar_hold_r;
+  assign fill_check = fill_offer_valid_r && i_stale[fill_offer_r];
+  assign fill_drop = i_check_grant && !ar_check && i_check_hit;
+  assign o_check_valid = ar_check || fill_check;
+  assign o_check_entry = ar_check ? ar_entry_r : fill_offer_r;
+  assign o_check_line = ar_check ? ar_line : fill_line;
+  assign o_check_retry = ar_check;
+
   always_comb begin
-    o_fill_valid = fill_offer_valid_r;
+    o_fill_valid = fill_offer_valid_r && !i_stale[fill_offer_r];
     o_fill_op = '0;
     o_fill_op.entry = fill_offer_r;
     o_fill_op.req.line = fill_line;
