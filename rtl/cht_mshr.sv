@@ -132,9 +132,12 @@ module cht_mshr
   logic                                             check_valid;
   mshr_idx_t                                        check_entry;
   line_addr_t                                       check_line;
-  logic                                             check_retry;
+  logic                                             check_read;
   logic                                             check_hit;
   logic                                             read_dropped;
+  logic                                             read_drop_r;
+  mshr_idx_t                                        read_drop_entry_r;
+  logic           [     MSHRS-1:0]                  read_drop;
   logic                                             check_grant;
   line_addr_t                                       match_line;
   logic           [     MSHRS-1:0]                  stale;
@@ -274,7 +277,7 @@ module cht_mshr
         .i_wb_clr_valid    (i_wb_clr_valid),
         .i_wb_clr_idx      (wb_clr_idx),
         .i_check           (check[e]),
-        .i_check_retry     (read_dropped),
+        .i_read_drop       (read_drop[e]),
         .i_fill_done_valid (i_fill_done_valid),
         .i_fill_done_entry (fill_done_entry),
         .i_fill_done_err   (fill_done_err),
@@ -592,7 +595,24 @@ module cht_mshr
   end
 
   assign check_hit = wb_match != '0;
-  assign read_dropped = check_retry && check_hit;
+  assign read_dropped = check_grant && check_read && check_hit;
+
+  // the entry of a dropped read asks again a cycle later, to keep the compare off its flags
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_drop_r       <= 1'b0;
+      read_drop_entry_r <= '0;
+    end else begin
+      read_drop_r       <= read_dropped;
+      read_drop_entry_r <= check_entry;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      read_drop[e] = read_drop_r && (read_drop_entry_r == mshr_idx_t'(e));
+    end
+  end
 
   // wake events
   assign dec_line_end = decision.valid &&
@@ -640,7 +660,7 @@ module cht_mshr
       .o_check_valid    (check_valid),
       .o_check_entry    (check_entry),
       .o_check_line     (check_line),
-      .o_check_retry    (check_retry),
+      .o_check_read     (check_read),
       .i_check_grant    (check_grant),
       .i_check_hit      (check_hit),
       .i_line           (line),

@@ -26,7 +26,7 @@ module cht_mshr_entry
     input logic    i_wb_clr_valid,
     input wb_idx_t i_wb_clr_idx,
     input logic    i_check,
-    input logic    i_check_retry,
+    input logic    i_read_drop,
 
     // data path events
     input logic      i_fill_done_valid,
@@ -331,9 +331,9 @@ module cht_mshr_entry
     if (i_check) begin
       stale_nxt  = 1'b0;
       hazard_nxt = hazard_nxt | i_wb_match;
-      if (i_check_retry) begin
-        issued_nxt = 1'b0;
-      end
+    end
+    if (i_read_drop) begin
+      issued_nxt = 1'b0;
     end
     if (i_wb_clr_valid) begin
       hazard_nxt[i_wb_clr_idx] = 1'b0;
@@ -522,9 +522,9 @@ module cht_mshr_entry
   a_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_check |-> stale_r && (((state_r == ST_MISS) && issued_r) || (state_r == ST_FILLQ)));
-  a_check_retry :
+  a_read_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_check && i_check_retry |-> (state_r == ST_MISS) && issued_r);
+    i_read_drop |-> (state_r == ST_MISS) && issued_r);
   a_fill_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill_grant |-> (state_r == ST_FILLQ) && (hazard_r == '0));

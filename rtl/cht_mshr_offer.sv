@@ -31,7 +31,7 @@ module cht_mshr_offer
     output logic       o_check_valid,
     output mshr_idx_t  o_check_entry,
     output line_addr_t o_check_line,
-    output logic       o_check_retry,
+    output logic       o_check_read,
     input  logic       i_check_grant,
     input  logic       i_check_hit,
 
@@ -221,7 +221,7 @@ module cht_mshr_offer
   assign o_check_valid = ar_check || fill_check;
   assign o_check_entry = ar_check ? ar_entry_r : fill_offer_r;
   assign o_check_line = ar_check ? ar_line : fill_line;
-  assign o_check_retry = ar_check;
+  assign o_check_read = ar_check;
 
   always_comb begin
     o_fill_valid = fill_offer_valid_r && !i_stale[fill_offer_r];
