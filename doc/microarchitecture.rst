@@ -392,11 +392,12 @@ not protected by these holds. They read the entry's state again at the decide st
 FILL issued in the meantime takes a WAIT, and one whose entry was closed allocates a new entry. A DRAIN entry is
 invisible to the line CAM.
 
-The file qualifies the payloads of its inputs with their valid bits (the ops at the compare and decide stages, the
-decision, the data path events and the writeback lines), because the registers behind them are not reset. It resets the
-line, the next ticket and the error bit of target 0 of every entry, which the CAMs and the request logic read in every
-cycle, so every valid and reservation it drives is known once reset ends, whatever values the RAMs and the unreset
-payload flops start with.
+The file qualifies the payloads of the ops at the compare and decide stages and of the data path events with their
+valid bits, because the registers behind them are not reset. The decision, the writeback lines and the line of the op at
+the decide stage are used unqualified, since every use of them is gated by a valid bit. The line, the next ticket and the
+WAIT chain pointer of an entry are not reset either. They are written before the entry asks for anything, and the CAMs
+and the request logic gate them with the entry's state, so every valid and reservation the file drives is known once
+reset ends, whatever values the RAMs and the unreset flops start with (``make -C dv/unit/mshr xcheck``).
 
 Target rows
 ~~~~~~~~~~~
@@ -416,9 +417,8 @@ FILL line   MSHRS                  line                               at the FIL
 =========== ====================== ================================== ===========================================
 
 The head and line RAMs are written only for target 0. In the 256 KiB build the RAMs are two fakeregfile_128x64 and four
-fakeregfile_32x46 macros. Each entry keeps in flops what its request and due vectors need every cycle: the state, the
-line for the CAMs, the WAIT chain pointer, the writeback hazard bits, the target and served counts, the direction and
-ticket of its next target, and the error bit and domain of target 0 for a held push and for the release.
+fakeregfile_32x46 macros. Each entry keeps in flops what its request and due vectors need every cycle: the state, the line for the CAMs, the WAIT chain pointer, the writeback hazard bits and stale flag, the target and served counts, the
+direction and ticket of its next target, and the error bit and domain of target 0 for a held push and for the release.
 
 The next target of an entry is due when its ticket equals the done counter of its slot. The entry keeps this as a flag
 rather than reading the done counters every cycle. A commit advances the done counter of one slot, so it makes due only
@@ -489,12 +489,29 @@ Writeback hazards
 ~~~~~~~~~~~~~~~~~
 
 An entry neither issues its memory read nor requests its FILL while a writeback of its line is waiting for its B
-response. The MSHR file compares a new entry's line with the writeback lines that are known, and compares every writeback
-line when it becomes known (``wb_set``) with its live entries, including one allocated at the same edge. A hazard clears
-with ``wb_clr`` of that writeback entry. No memory read and no FILL is picked in the cycle in which a writeback entry is
-allocated, so the pickers do not wait for that compare. The FILL offer and these picks rely on ``wb_set`` arriving exactly one cycle after the
-decision that allocates the writeback entry, which the bound checker assumes (``m_wb_set_announced``) and the file
-asserts.
+response. Each entry holds one hazard bit for each writeback entry, and a hazard clears with ``wb_clr`` of that
+writeback entry. The file has one compare of a line against the known writeback lines and the one announced in the same
+cycle (``wb_set``). It compares the line of the op at the decide stage, and an entry allocated at the edge takes the
+result as its hazard bits.
+
+The entries do not compare an announced line themselves. An announcement makes every live entry stale instead, and the
+line of a stale entry is compared when its memory read or FILL is offered:
+
+* A read picked for a stale entry is held in the AR register for one cycle, with ``ARVALID`` low, while its line (read
+  from the AR line RAM) is compared. It is sent in the next cycle, or dropped when a writeback of the line is found. The
+  entry then takes the hazard bits found and asks again once they clear.
+* A stale entry in the FILL offer register is not offered for one cycle, while its line (read from the FILL line RAM)
+  is compared. The offer is withdrawn when a writeback of the line is found.
+
+A check clears the stale flag. The compare serves one check a cycle, the read first, and only in cycles whose decision
+does not allocate an entry. An entry that saw no announcement since its allocation keeps exact hazard bits, so its read
+leaves in the cycle after the pick as before. A stale entry's read leaves a cycle later, and its FILL is offered a cycle
+later.
+
+No memory read and no FILL is picked in the cycle in which a writeback entry is allocated, because a read of an entry
+that is not yet stale leaves in the next cycle, and the FILL offer is withheld in that cycle. The FILL offer and these
+picks rely on ``wb_set`` arriving exactly one cycle after the decision that allocates the writeback entry, which the
+bound checker assumes (``m_wb_set_announced``) and the file asserts.
 
 Downstream reads
 ~~~~~~~~~~~~~~~~

@@ -72,7 +72,8 @@ module cht_mshr
   // command of the service in progress and one more arbiter issue, so it asks for one slot more.
   localparam int unsigned PICK_ROOM = 1;
 
-  // payloads are qualified by their valid bits, because the registers behind them are not reset
+  // Payloads are qualified by their valid bits, because the registers behind them are not reset.
+  // The decision and the writeback lines are used as they are, since every use is gated by a valid.
   /* verilator lint_off UNUSEDSIGNAL */
   // only the line, order slot, ticket and entry of the ops are looked up
   op_t                                              compare_op;
@@ -628,8 +629,8 @@ module cht_mshr
         decision.victim_dirty) ||
        ((decision.kind == DEC_FILL_BYPASS) && (decision.victim_dirty || decision.line_dirty)));
 
-  // No memory read or FILL is picked in the cycle of a writeback's announcement, so the line
-  // compare stays off the pickers' paths.
+  // No memory read or FILL is picked in the cycle of a writeback's announcement, because an entry
+  // becomes stale only at its end and a read that is not stale leaves in the next cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wb_coming_r <= 1'b0;
