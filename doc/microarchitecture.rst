@@ -131,7 +131,9 @@ compare, and the ``ORDER_SLOTS`` ID compares of a lookup happen once per channel
 
 The order inputs of each head are kept shallow. Every queue entry registers whether its ID equals that of the request
 offered to the tag arbiter, and an entry pushed in that cycle compares the channel's ID once, so the slot hand-over and
-the head's match with the admission in flight compare no IDs. A write entry marks its data complete when the write data buffer reports the last beat of its slot. The decision's
+the head's match with the admission in flight compare no IDs. A write entry marks its data complete when the write data
+buffer reports the last beat of its slot. The port registers which queue the admission in flight popped as a one-hot
+mask, so a head's match with that admission decodes no participant. The decision's
 push arrives late in the cycle, so the order table prepares for every entry whether it empties with and without that
 push, and the push only selects.
 
@@ -163,7 +165,9 @@ The port hands the tag arbiter a request selected by a one-hot grant. To keep th
 ``MSHR_QUOTA`` and ``WEIGHT`` (they apply from the second cycle after their APB write), and it registers the token,
 global entry, spent and below-weight checks computed from the next cycle's counts, with the admission of the present
 cycle selecting between the two outcomes at the end. The grant is searched in four masks at once (not spent and after
-the turn, not spent, after the turn, any), and the first non-empty one supplies it.
+the turn, not spent, after the turn, any), and the first non-empty one supplies it. Admission also reports whether the
+winner's head is the RAM output of a refill in this cycle, formed from the same four masks as the grant, and that flag
+replaces the whole data selection with the RAM output in a single multiplexer at the end.
 
 The borrowed count keeps the split by weight when a domain is often held back by response space only. Without it, every
 slot that a writing domain cannot take while the B queue is used up would go to the domains after it at no cost to their
@@ -618,20 +622,30 @@ let the block settle for a few cycles after the last response (``Harness::drain`
 Response queues
 ~~~~~~~~~~~~~~~
 
-The R queue (``cht_up_rsp``) holds ``RQ_LINES`` (8) lines. A line (data and response fields) waits in a 1R1W RAM row
-behind a head register, and R is driven from an output register that holds one beat. The RAM is read one cycle ahead of
-the head so that lines leave back to back, and a line goes straight into the head register when the RAM is empty and
-the head register is free or sends its last beat. The B queue holds ``BQ_DEPTH`` (8) responses in flops.
+The R queue (``cht_up_rsp``) holds ``RQ_LINES`` (8) lines. A line (data and response fields) waits in a 1R1W RAM row,
+and R is driven from an output register that holds one beat. There is no head register. The head line is the RAM
+output, and its row is read again every cycle while it has beats to send, with the next row read in the cycle of the
+head's last beat so that lines leave back to back. A row written in a cycle is read from the next cycle on. A spare
+register holding one beat sits ahead of the RAM. The B queue holds ``BQ_DEPTH`` (8) responses in flops.
 
-The output register is loaded whenever it is empty or its beat is taken. A response arriving from ``collect_r`` is
-loaded first when no line of its ID is in the head register or the RAM, and its second beat is pushed to the queue tail
-as a one-beat line. Otherwise the register takes the next beat of the head line. The IDs of the RAM rows are kept in
-flops for the comparison. A response of a waiting ID, a response that finds the output register held, and an erroneous
-response longer than two beats go to the queue tail whole. The second beat of a response that goes ahead is queued
-behind every earlier line of its ID, so the beats of one ID leave in push order while different IDs interleave beat by
-beat.
+The output register is loaded whenever it is empty or its beat is taken, from one of three sources in this order.
 
-When R, the head register and the RAM are all empty, an arriving OKAY response that starts at the lower half drives R
+======================= ========================================================================================
+Source                  Taken when
+======================= ========================================================================================
+arriving response       no beat of its ID waits in the spare register or the RAM, and it has at most two beats
+spare register          it holds a beat
+head line               it has a beat left, and the next beat of the line is taken
+======================= ========================================================================================
+
+The spare register takes the second beat of a response that goes ahead, or the first beat of a response of at most two
+beats that finds the RAM empty. A beat that is left over goes to the RAM tail as a one-beat line, as does the second
+beat of a response that goes ahead while the spare register is held. The IDs of the RAM rows are kept in flops for the
+comparison. A response of a waiting ID, a response that finds the output register held, and an erroneous response
+longer than two beats otherwise go to the RAM tail whole. The spare register's beat never has an earlier beat of its ID
+in the RAM, so the beats of one ID leave in push order while different IDs interleave beat by beat.
+
+When R, the spare register and the RAM are all empty, an arriving OKAY response that starts at the lower half drives R
 in its own cycle. Its data passes one multiplexer, selected by registers, on the way to the port, and the output
 register takes the beat that follows. In every other case R is driven from the output register. A read hit therefore
 returns its first beat in cycle 8 on an idle R and in cycle 9 behind beats of other IDs.
@@ -641,8 +655,8 @@ holds its line from cycle 1 to cycle 8 at the least, and the free count is regis
 cycle after the last beat. A stream of line-read hits needs about seven lines to keep the R channel busy, and
 ``RQ_LINES`` is 8.
 
-The head line waits only in cycles in which an arriving response takes the output register. A two-beat response that
-goes ahead keeps its line until its second beat has left from behind the head, so only single-beat responses can pass
+The head line and the spare register wait only in cycles in which an arriving response takes the output register. A
+two-beat response that goes ahead keeps its line until its second beat has left, so only single-beat responses can pass
 the head again and again. Each converts a reservation, and a line is pushed again no sooner than seven cycles after its
 previous push. With the head holding one line, arrivals in every cycle would need the other seven lines each reserved in
 the cycle its free count returns, which leaves one line free at a time. Target service reserves only while three lines

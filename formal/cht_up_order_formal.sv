@@ -74,6 +74,8 @@ module cht_up_order_formal
       .i_lookup_id      (i_request_id),
       .o_lookup_join    (joined),
       .o_lookup_slot    (joined_slot),
+      .i_issue_valid    (admit),
+      .i_issue_slot     (joined ? joined_slot : part_slot[i_request_part]),
       .i_admit_valid    (admit_valid_r),
       .i_admit_alloc    (admit_alloc_r),
       .i_admit_id       (admit_id_r),

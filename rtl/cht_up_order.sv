@@ -45,7 +45,9 @@ module cht_up_order
   logic        [ORDER_SLOTS-1:0]                    admit_here;
   logic        [ORDER_SLOTS-1:0]                    pipe_here;
   logic        [ORDER_SLOTS-1:0]                    mshr_here;
-  logic        [ORDER_SLOTS-1:0][ID_COUNT_BITS-1:0] early;
+  logic        [ORDER_SLOTS-1:0]                    is_zero;
+  logic        [ORDER_SLOTS-1:0]                    is_one;
+  logic        [ORDER_SLOTS-1:0]                    is_two;
   logic        [ORDER_SLOTS-1:0]                    empty_early;
   logic        [ORDER_SLOTS-1:0]                    empty_on_push;
   logic                                             pipe_same;
@@ -72,16 +74,30 @@ module cht_up_order
   // flight.
   // The decision's push arrives late in the cycle, so the count is first moved by the
   // registered events, and whether the entry empties is prepared for both cases of the push.
+  // The empty checks decode the count against 0, 1 and 2 rather than compare the moved count, and
+  // the count moves by one signed step, which keeps a single adder per entry.
   always_comb begin
     for (int s = 0; s < ORDER_SLOTS; s++) begin
+      logic [1:0] step;
       admit_here[s] = i_admit_valid && (i_admit_slot == order_slot_t'(s));
       mshr_here[s] = mshr_done_r && (mshr_done_slot_r == order_slot_t'(s));
       pipe_here[s] = i_pipe_done_valid && (i_pipe_done_slot == order_slot_t'(s));
-      live[s] = (count_r[s] != '0);
-      early[s] = count_r[s] + ID_COUNT_BITS'(admit_here[s]) - ID_COUNT_BITS'(mshr_here[s]);
-      empty_early[s] = (early[s] == '0);
-      empty_on_push[s] = (early[s] == ID_COUNT_BITS'(1));
-      count_nxt[s] = early[s] - ID_COUNT_BITS'(pipe_here[s]);
+      is_zero[s] = (count_r[s] == '0);
+      is_one[s] = (count_r[s] == ID_COUNT_BITS'(1));
+      is_two[s] = (count_r[s] == ID_COUNT_BITS'(2));
+      live[s] = !is_zero[s];
+      if (admit_here[s] == mshr_here[s]) begin
+        empty_early[s]   = is_zero[s];
+        empty_on_push[s] = is_one[s];
+      end else if (admit_here[s]) begin
+        empty_early[s]   = 1'b0;
+        empty_on_push[s] = is_zero[s];
+      end else begin
+        empty_early[s]   = is_one[s];
+        empty_on_push[s] = is_two[s];
+      end
+      step = 2'(admit_here[s]) - 2'(mshr_here[s]) - 2'(pipe_here[s]);
+      count_nxt[s] = count_r[s] + {{(ID_COUNT_BITS - 2) {step[1]}}, step};
       stays[s] = !(pipe_here[s] ? empty_on_push[s] : empty_early[s]);
     end
   end

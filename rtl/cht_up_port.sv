@@ -200,13 +200,17 @@ module cht_up_port
   logic          [         PARTS-1:0]                    pick_write;
   req_t          [         PARTS-1:0]                    part_req;
   ingress_data_t [         PARTS-1:0]                    part_data;
-  logic          [         PARTS-1:0]                    part_from_ram;
   req_t                                                  win_req;
+  ingress_data_t                                         head_data;
   ingress_data_t                                         win_data;
   logic          [         PARTS-1:0]                    part_alloc;
   logic                                                  win_alloc;
+  logic                                                  win_rd_ram;
+  logic                                                  win_wr_ram;
 
   logic                                                  admit_valid_r;
+  logic          [         PARTS-1:0]                    rd_popped_r;
+  logic          [         PARTS-1:0]                    wr_popped_r;
   logic                                                  admit_write_r;
   logic          [     PART_BITS-1:0]                    admit_part_r;
   logic                                                  admit_alloc_r;
@@ -433,8 +437,8 @@ module cht_up_port
     assign wr_ram_index[p] = ENTRY_BITS'(wr_index);
 
     // order slot of each head, the queue takes the slot of an admission in flight a cycle late
-    assign rd_admit_here[p] = admit_valid_r && !admit_write_r && (admit_part_r == PART_BITS'(p));
-    assign wr_admit_here[p] = admit_valid_r && admit_write_r && (admit_part_r == PART_BITS'(p));
+    assign rd_admit_here[p] = rd_popped_r[p];
+    assign wr_admit_here[p] = wr_popped_r[p];
     assign rd_after[p] = rd_head_after[p];
     assign wr_after[p] = wr_head_after[p];
     assign rd_order_ok[p] = rd_after[p] || rd_join[p] || rd_part_free[p];
@@ -546,6 +550,10 @@ module cht_up_port
       .o_grant         (win_grant),
       .o_pick_write    (pick_write),
       .i_issue         (i_new_issue),
+      .i_rd_refill     (rd_refill),
+      .i_wr_refill     (wr_refill),
+      .o_grant_rd_ram  (win_rd_ram),
+      .o_grant_wr_ram  (win_wr_ram),
       .i_dec           (i_dec),
       .i_release_valid (i_release_valid),
       .i_release_error (i_release_error),
@@ -569,13 +577,11 @@ module cht_up_port
         part_req[p].wdb_slot   = wr_head_wdb_slot[p];
         part_req[p].order_slot = wr_slot[p];
         part_data[p]           = wr_head_data[p];
-        part_from_ram[p]       = wr_refill[p];
         part_alloc[p]          = !(wr_after[p] || wr_join[p]);
       end else begin
         part_req[p].id         = rd_head_id[p];
         part_req[p].order_slot = rd_slot[p];
         part_data[p]           = rd_head_data[p];
-        part_from_ram[p]       = rd_refill[p];
         part_alloc[p]          = !(rd_after[p] || rd_join[p]);
       end
     end
@@ -583,19 +589,23 @@ module cht_up_port
 
   always_comb begin
     win_req   = '0;
-    win_data  = '0;
+    head_data = '0;
     win_alloc = 1'b0;
     for (int p = 0; p < PARTS; p++) begin
-      win_req = win_req | ({$bits(req_t) {win_grant[p]}} & part_req[p]);
-      win_data = win_data |
-          ({$bits(ingress_data_t) {win_grant[p] && !part_from_ram[p]}} & part_data[p]);
+      win_req   = win_req | ({$bits(req_t) {win_grant[p]}} & part_req[p]);
+      head_data = head_data | ({$bits(ingress_data_t) {win_grant[p]}} & part_data[p]);
       win_alloc = win_alloc | (win_grant[p] && part_alloc[p]);
     end
-    if ((win_grant & part_from_ram & ~pick_write) != '0) begin
-      win_data = win_data | rd_ram_data;
-    end
-    if ((win_grant & part_from_ram & pick_write) != '0) begin
-      win_data = win_data | wr_ram_data;
+  end
+
+  // A refilling head's register is stale, and the RAM output replaces the whole selection then.
+  always_comb begin
+    if (win_rd_ram) begin
+      win_data = rd_ram_data;
+    end else if (win_wr_ram) begin
+      win_data = wr_ram_data;
+    end else begin
+      win_data = head_data;
     end
   end
 
@@ -611,12 +621,17 @@ module cht_up_port
   assign ar_same = (i_s_arid == o_new_req.id);
   assign aw_same = (i_s_awid == o_new_req.id);
 
-  // admission seen by the order tables a cycle late
+  // Admission seen by the order tables a cycle late. The queue it popped is kept one-hot, so that
+  // the heads' order checks decode no participant.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       admit_valid_r <= 1'b0;
+      rd_popped_r   <= '0;
+      wr_popped_r   <= '0;
     end else begin
       admit_valid_r <= i_new_issue;
+      rd_popped_r   <= rd_pop;
+      wr_popped_r   <= wr_pop;
     end
   end
 
@@ -668,6 +683,9 @@ module cht_up_port
   a_error_w_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_pop[ERR_PART] |-> (error_w_ready_r != '0));
+  a_popped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    admit_valid_r |-> (admit_write_r ? wr_popped_r : rd_popped_r) == (PARTS'(1) << admit_part_r));
   a_one_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({rd_pop, wr_pop}));
   for (genvar p = 0; p < PARTS; p++) begin : g_head_check

@@ -61,7 +61,7 @@ module cht_up_rsp
   logic      [R_FREE_BITS-1:0] r_free_r;
   logic      [B_FREE_BITS-1:0] b_free_r;
 
-  // R queue: lines in a RAM behind a head register
+  // R queue: lines in a RAM, the head line read out of it for each beat
   logic      [R_FREE_BITS-1:0] r_count_r;
   logic      [R_FREE_BITS-1:0] ram_count_r;
   logic      [R_FREE_BITS-1:0] ram_count_nxt;
@@ -70,17 +70,14 @@ module cht_up_rsp
   logic      [ R_PTR_BITS-1:0] rptr_nxt;
   logic                        ram_we;
   logic                        ram_re;
-  logic                        ram_rvalid_r;
+  logic                        head_valid_r;
   logic      [     R_BITS-1:0] ram_rdata;
   logic      [   RQ_LINES-1:0] row_valid_r;
   axi_id_t                     row_id_r      [RQ_LINES];
-  logic                        head_valid_r;
   // the direction bit of a queued line is known
   /* verilator lint_off UNUSEDSIGNAL */
-  rsp_t                        head_r;
+  rsp_t                        head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        head_load;
-  logic                        head_take;
   logic                        head_send;
   logic                        head_pop;
   logic                        head_half;
@@ -88,6 +85,20 @@ module cht_up_rsp
   logic                        queue_push;
   rsp_t                        queue_line;
   logic                        id_clear;
+
+  // one beat held ahead of the RAM
+  logic                        spare_valid_r;
+  axi_id_t                     spare_id_r;
+  logic      [  DATA_BITS-1:0] spare_data_r;
+  axi_resp_e                   spare_resp_r;
+  logic                        spare_last_r;
+  logic                        spare_send;
+  logic                        spare_room;
+  logic                        spare_after;
+  logic                        spare_front;
+  logic                        spare_load;
+  logic                        spare_half;
+  logic                        remainder;
 
   // R output beat
   logic                        out_valid_r;
@@ -152,9 +163,9 @@ module cht_up_rsp
   assign o_r_free = r_free_r;
   assign o_b_free = b_free_r;
 
-  // fresh responses whose ID has no line waiting
+  // fresh responses whose ID has no beat waiting
   always_comb begin
-    id_clear = !(head_valid_r && (head_r.id == i_rsp.id));
+    id_clear = !(spare_valid_r && (spare_id_r == i_rsp.id));
     for (int row = 0; row < RQ_LINES; row++) begin
       if (row_valid_r[row] && (row_id_r[row] == i_rsp.id)) begin
         id_clear = 1'b0;
@@ -162,21 +173,35 @@ module cht_up_rsp
     end
   end
 
-  // A fresh first beat goes ahead of the queue head when no line of its ID waits, and its second
-  // beat joins the queue tail as a line of its own, so per-ID order is the queue order. An idle R
+  // A fresh first beat goes ahead of the waiting beats when no beat of its ID waits. An idle R
   // takes a lower-half OKAY beat in its push cycle, through a single mux to the port.
-  assign r_idle = !out_valid_r && !head_valid_r && (ram_count_r == '0);
+  assign r_idle = !out_valid_r && !spare_valid_r && (ram_count_r == '0);
   assign direct = r_push && r_idle && !i_rsp.first_half && (i_rsp.resp == RESP_OKAY);
   assign direct_sent = direct && i_s_rready;
   assign r_fire = o_s_rvalid && i_s_rready;
   assign r_pop = r_fire && o_s_rlast;
   assign out_free = !out_valid_r || i_s_rready;
   assign bypass = r_push && out_free && id_clear && (i_rsp.len[7:1] == '0);
-  assign head_send = head_valid_r && out_free && !bypass;
-  assign head_pop = head_send && (beat_r == head_r.len);
-  assign out_load = (bypass && !(direct_sent && (i_rsp.len == '0))) || head_send;
-  assign head_half = head_r.first_half ^ beat_r[0];
   assign fresh_half = i_rsp.first_half ^ direct_sent;
+
+  // The spare register is ahead of every RAM line. It takes the second beat of a fresh response
+  // that went ahead, or the first beat of a short response that finds the RAM empty, and a
+  // second beat left over joins the RAM tail as a line of its own. A beat in the spare register
+  // has no earlier beat of its ID in the RAM, so per-ID order is kept.
+  assign spare_send = spare_valid_r && out_free && !bypass;
+  assign spare_room = !spare_valid_r || spare_send;
+  assign remainder = bypass && i_rsp.len[0] && !direct_sent;
+  assign spare_after = remainder && spare_room;
+  assign spare_front = r_push && !bypass && (i_rsp.len[7:1] == '0) && (ram_count_r == '0) && spare_room;
+  assign spare_load = spare_after || spare_front;
+  assign spare_half = i_rsp.first_half ^ bypass;
+
+  // the head line is the RAM output, read again for each beat
+  assign head = rsp_t'(ram_rdata);
+  assign head_send = head_valid_r && out_free && !bypass && !spare_valid_r;
+  assign head_pop = head_send && (beat_r == head.len);
+  assign head_half = head.first_half ^ beat_r[0];
+  assign out_load = (bypass && !(direct_sent && (i_rsp.len == '0))) || spare_send || head_send;
 
   always_comb begin
     if (bypass) begin
@@ -184,33 +209,36 @@ module cht_up_rsp
       beat_resp = i_rsp.resp;
       beat_last = (i_rsp.len == '0) || direct_sent;
       beat_data = i_rsp.data[fresh_half*DATA_BITS+:DATA_BITS];
+    end else if (spare_valid_r) begin
+      beat_id   = spare_id_r;
+      beat_resp = spare_resp_r;
+      beat_last = spare_last_r;
+      beat_data = spare_data_r;
     end else begin
-      beat_id   = head_r.id;
-      beat_resp = head_r.resp;
-      beat_last = (beat_r == head_r.len);
-      beat_data = head_r.data[head_half*DATA_BITS+:DATA_BITS];
+      beat_id   = head.id;
+      beat_resp = head.resp;
+      beat_last = (beat_r == head.len);
+      beat_data = head.data[head_half*DATA_BITS+:DATA_BITS];
     end
   end
 
   // queue tail
   always_comb begin
     queue_line = i_rsp;
-    if (bypass) begin
+    if (bypass || spare_front) begin
       queue_line.len        = '0;
       queue_line.first_half = !i_rsp.first_half;
     end
   end
 
-  assign queue_push = r_push && (!bypass || (i_rsp.len[0] && !direct_sent));
+  assign queue_push = (remainder && !spare_after) || (r_push && !bypass && !(spare_front && (i_rsp.len == '0)));
 
-  // a line goes straight into a free or emptying head register when the RAM is empty, and the RAM
-  // is read one cycle ahead of the head so that lines leave back to back
-  assign head_take = queue_push && (ram_count_r == '0) && (!head_valid_r || head_pop);
-  assign ram_we = queue_push && !head_take;
-  assign head_load = ram_rvalid_r && (!head_valid_r || head_pop);
-  assign rptr_nxt = head_load ? next_ptr(rptr_r) : rptr_r;
-  assign ram_count_nxt = ram_count_r + R_FREE_BITS'(ram_we) - R_FREE_BITS'(head_load);
-  assign ram_re = (ram_count_r - R_FREE_BITS'(head_load)) != '0;
+  // A row written in this cycle is read from the next one on, so the RAM is read only while it
+  // holds a line after this cycle's pop.
+  assign ram_we = queue_push;
+  assign rptr_nxt = head_pop ? next_ptr(rptr_r) : rptr_r;
+  assign ram_count_nxt = ram_count_r + R_FREE_BITS'(ram_we) - R_FREE_BITS'(head_pop);
+  assign ram_re = (ram_count_r - R_FREE_BITS'(head_pop)) != '0;
 
   cht_ram_1r1w #(
       .DEPTH(RQ_LINES),
@@ -227,33 +255,33 @@ module cht_up_rsp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wptr_r       <= '0;
-      rptr_r       <= '0;
-      ram_count_r  <= '0;
-      ram_rvalid_r <= 1'b0;
-      row_valid_r  <= '0;
-      r_count_r    <= '0;
-      head_valid_r <= 1'b0;
-      beat_r       <= '0;
-      out_valid_r  <= 1'b0;
+      wptr_r        <= '0;
+      rptr_r        <= '0;
+      ram_count_r   <= '0;
+      head_valid_r  <= 1'b0;
+      row_valid_r   <= '0;
+      r_count_r     <= '0;
+      spare_valid_r <= 1'b0;
+      beat_r        <= '0;
+      out_valid_r   <= 1'b0;
     end else begin
       if (ram_we) begin
         wptr_r <= next_ptr(wptr_r);
       end
       rptr_r       <= rptr_nxt;
       ram_count_r  <= ram_count_nxt;
-      ram_rvalid_r <= ram_re;
-      if (head_load) begin
+      head_valid_r <= ram_re;
+      if (head_pop) begin
         row_valid_r[rptr_r] <= 1'b0;
       end
       if (ram_we) begin
         row_valid_r[wptr_r] <= 1'b1;
       end
       r_count_r <= r_count_nxt;
-      if (head_load || head_take) begin
-        head_valid_r <= 1'b1;
-      end else if (head_pop) begin
-        head_valid_r <= 1'b0;
+      if (spare_load) begin
+        spare_valid_r <= 1'b1;
+      end else if (spare_send) begin
+        spare_valid_r <= 1'b0;
       end
       if (head_send) begin
         beat_r <= head_pop ? '0 : beat_r + 8'd1;
@@ -268,10 +296,11 @@ module cht_up_rsp
     if (ram_we) begin
       row_id_r[wptr_r] <= i_rsp.id;
     end
-    if (head_load) begin
-      head_r <= rsp_t'(ram_rdata);
-    end else if (head_take) begin
-      head_r <= queue_line;
+    if (spare_load) begin
+      spare_id_r   <= i_rsp.id;
+      spare_resp_r <= i_rsp.resp;
+      spare_last_r <= spare_after || (i_rsp.len == '0);
+      spare_data_r <= i_rsp.data[spare_half*DATA_BITS+:DATA_BITS];
     end
     if (out_load) begin
       out_id_r   <= beat_id;
@@ -320,13 +349,14 @@ module cht_up_rsp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_push |-> (32'(r_count_r) < RQ_LINES));
   a_r_lines_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_count_r == ram_count_r + R_FREE_BITS'(head_valid_r) + R_FREE_BITS'(out_valid_r && out_last_r));
+    r_count_r == ram_count_r + R_FREE_BITS'(spare_valid_r && spare_last_r)
+      + R_FREE_BITS'(out_valid_r && out_last_r));
   a_r_ram_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_we |-> (32'(ram_count_r) < RQ_LINES));
-  a_r_ram_read_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_load |-> (ram_count_r != '0));
-  a_r_take_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_take |-> !head_load);
+  a_r_head_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid_r |-> (ram_count_r != '0));
+  a_r_spare_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_load |-> spare_room);
   a_r_rows_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       row_valid_r
