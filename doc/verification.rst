@@ -110,6 +110,19 @@ that the fixes of DR-3 and PM-2 remove:
 * ``c_pm2_op_to_line_of_fill_request``: the MSHR file withholds the FILL request of an entry while the decide stage
   holds a NEW or REPLAY op to its line, and the point reads the request after that hold.
 
+Protocol monitor
+----------------
+
+Every top-level test runs with the protocol monitor of ``dv/tb/protocol.cpp``, which checks the channel rules of every
+port independently of the RTL assertions. At the upstream port, RVALID and BVALID must stay high and every R and B field
+unchanged until the beat is taken, an R or B beat must carry an ID with a request outstanding from an earlier cycle,
+and a B must follow the last W beat of its write. At the downstream port, AR, AW and W must hold their valid and fields
+until the handshake, every transaction must be one whole line (AxLEN 1, AxSIZE 5, INCR, line-aligned, every strobe and
+the right WLAST), ARID must be below ``MSHRS`` and AWID below 8, an ID is never reused before its transaction completes,
+and a line never has a read and a write, or two writes, outstanding at once. PREADY must follow ``i_rst_n``, and PRDATA
+and PSLVERR are read only with PREADY. ``protocol_selfcheck`` feeds the monitor 35 hand-written bad traces, at least
+one per rule, and requires exactly the expected violation at the bad cycle, and no violation on a legal trace.
+
 Continuous integration
 ----------------------
 
@@ -233,6 +246,15 @@ file of commit 89fce47 at the default build: both designs are flattened with the
 mapped to flops, the nets that moved under ``u_offer`` are matched by name, and ``equiv_make`` followed by
 ``equiv_simple -seq 2`` proved all 43,594 equivalence cells (699 s). This shows that from equal states every output
 and every matched net stays equal. It is a one-time check and is not part of ``make formal``.
+
+Unit checks
+-----------
+
+``syn/unit_check.sh UNIT`` synthesizes one unit of the 256 KiB build with the layout's own configuration and times the
+netlist against ``syn/pnr/unit.sdc`` after buffering, before placement. It prints the unit's cells, worst setup and
+hold slack and the worst slack of every failing group of endpoints, and it fails above 40,000 cells. It takes ten to
+fifteen minutes a unit and is the check to run before a layout is started. Negative slack is printed but does not fail
+it, because wires are not known before placement.
 
 Layout
 ------
