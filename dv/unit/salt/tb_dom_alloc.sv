@@ -85,6 +85,11 @@ module tb_dom_alloc;
     int kind;
   } expect_t;
 
+  // the cap check counts the changes presented in this cycle as well
+  function automatic int occupancy_seen(input int d);
+    return int'(model_occ[d]) + ((inc_valid && int'(inc_owner) == d) ? 1 : 0) - $countones(leave[d]);
+  endfunction
+
   // rules of the allocator, kind: 0 free way, 1 plru, 2 own in drawn bank, 3 own rotated, 4 empty mask, 5 no own line
   function automatic expect_t ref_alloc();
     expect_t e;
@@ -101,7 +106,7 @@ module tb_dom_alloc;
       e.kind = 4;
       return e;
     end
-    if (model_occ[d] < int'(occ_cap[d])) begin
+    if (occupancy_seen(d) < int'(occ_cap[d])) begin
       logic [WAYS-1:0] free;
       e.alloc = 1;
       e.bank  = int'(bank_draw);
