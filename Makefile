@@ -12,7 +12,7 @@ RTL_F := rtl/cht_llc.f
 JOBS ?= 4
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-format test coverage elab model synth gls pnr mutants formal clean
+.PHONY: all lint lint-format test coverage elab model synth unit-check gls pnr mutants formal clean
 all: lint elab test
 
 lint: lint-format $(addprefix lint-,$(CONFIGS))
@@ -41,6 +41,9 @@ model:
 
 synth:
 	syn/run_synth.sh
+
+unit-check:
+	syn/unit_check.sh $(UNIT)
 
 gls:
 	dv/gls/run.sh

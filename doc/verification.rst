@@ -250,7 +250,7 @@ and every matched net stays equal. It is a one-time check and is not part of ``m
 Unit checks
 -----------
 
-``syn/unit_check.sh UNIT`` synthesizes one unit of the 256 KiB build with the layout's own configuration and times the
+``make unit-check UNIT=name`` (``syn/unit_check.sh``) synthesizes one unit of the 256 KiB build with the layout's own configuration and times the
 netlist against ``syn/pnr/unit.sdc`` after buffering, before placement. It prints the unit's cells, worst setup and
 hold slack and the worst slack of every failing group of endpoints, and it fails above 40,000 cells. It takes ten to
 fifteen minutes a unit and is the check to run before a layout is started. Negative slack is printed but does not fail
