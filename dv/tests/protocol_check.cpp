@@ -456,6 +456,12 @@ CHT_TEST(protocol_selfcheck) {
 
   fprintf(stderr, "protocol_selfcheck: %d bad traces, %d caught as expected; legal trace of %zu cycles gave %llu\n",
           run, run - errors, good.cycles.size(), (unsigned long long)good.monitor.violations());
+
+  // the monitor on the block itself, through reset, initialization and an idle stretch
+  Bench b(ctx);
+  b.start();
+  b.h.tick(200);
+  errors += b.finish();
   return errors;
 }
 
