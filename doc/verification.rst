@@ -267,11 +267,15 @@ run with ``NUM_CORES=2`` on a shared machine, so its time is longer than that of
 ============== ======== ============= ============= ===== ======== ======= =========== ======
 Unit           Revision WC setup/hold BC setup/hold DRC   Unrouted Minutes Peak memory Result
 ============== ======== ============= ============= ===== ======== ======= =========== ======
-cht_apb_regs   1ae04df  +54.6/+19.5   +256.2/+21.5  0     0        120     2.8 GB      pass
-cht_salt_mgr   earlier  +194/+13      +300/+26      0     0        65      not kept    pass
+cht_apb_regs   3cc99c7  +54.6/+19.5   +256.2/+21.5  0     0        60      2.8 GB      pass
+cht_salt_mgr   3cc99c7  +220.0/+10.2  +320.9/+23.6  0     0        67      1.9 GB      pass
+cht_data_path  3cc99c7  none          none          none  none     95      1.9 GB      fail
 ============== ======== ============= ============= ===== ======== ======= =========== ======
 
-Slacks are in picoseconds. ``cht_apb_regs`` has 6,370 standard cells and no macro. Its path from ``i_in_use`` to
-``o_apb_prdata``, which had -231 ps at global route before the counts were sampled into registers, now meets the budget.
-The salt manager row was measured on an earlier revision, after the last change to the salt manager's own files, and was
-not run again. ``cht_tag_pipe``, ``cht_data_path``, ``cht_up_port`` and ``cht_mshr`` were not laid out on this revision.
+Slacks are in picoseconds. The sources of ``cht_apb_regs`` and ``cht_salt_mgr`` are the same on this revision.
+``cht_data_path`` stopped in clock tree synthesis, where hold repair reached its buffer limit after 17,734 buffers:
+the clock reached the 56 macros about a nanosecond after the time the chip inputs are constrained against, so the
+inputs that write the fill buffer macros had -942 ps of hold slack, and the worst setup slack was -922 ps at
+``o_wb_set_line``. Its sources have changed since (the parked write). The layouts of ``cht_tag_pipe`` (revision
+d9bb2c3) and ``cht_mshr`` (45b4aff), whose sources are the present ones, had not finished when this revision was
+recorded, and ``cht_up_port`` was not laid out.
