@@ -83,6 +83,7 @@ module cht_mshr_formal
   // decide stage
   mshr_view_t                              view;
   dec_t                                    dec_nxt;
+  dec_class_t                              decide_class;
   logic                                    tag_we;
   tag_entry_t [      WAYS-1:0]             tag_row;
   tag_entry_t                              tag_entry;
@@ -312,18 +313,26 @@ module cht_mshr_formal
     endcase
   end
 
+  assign decide_class = '{
+          is_new: decide_op_r.op == OP_NEW,
+          new_error: (decide_op_r.op == OP_NEW) && decide_op_r.req.is_error,
+          new_fresh: (decide_op_r.op == OP_NEW) && !decide_op_r.req.is_error,
+          lookup_hit: (decide_op_r.op inside {OP_NEW, OP_REPLAY}) && pre.hit,
+          lookup_miss: (decide_op_r.op inside {OP_NEW, OP_REPLAY}) && !pre.hit &&
+              !((decide_op_r.op == OP_NEW) && decide_op_r.req.is_error)
+      };
+
   cht_tag_decide u_decide (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_valid         (decide_valid_r),
       .i_epoch         (i_epoch),
       .i_pre           (pre),
-      .i_new           (decide_op_r.op == OP_NEW),
-      .i_new_error     ((decide_op_r.op == OP_NEW) && decide_op_r.req.is_error),
-      .i_new_fresh     ((decide_op_r.op == OP_NEW) && !decide_op_r.req.is_error),
-      .i_lookup_hit    ((decide_op_r.op inside {OP_NEW, OP_REPLAY}) && pre.hit),
-      .i_lookup_miss   ((decide_op_r.op inside {OP_NEW, OP_REPLAY}) && !pre.hit &&
-                        !((decide_op_r.op == OP_NEW) && decide_op_r.req.is_error)),
+      .i_new           (decide_class.is_new),
+      .i_new_error     (decide_class.new_error),
+      .i_new_fresh     (decide_class.new_fresh),
+      .i_lookup_hit    (decide_class.lookup_hit),
+      .i_lookup_miss   (decide_class.lookup_miss),
       .i_row           (i_row),
       .i_state_row     (i_states[pre.bank]),
       .i_inval         (walk_inval),
@@ -346,7 +355,8 @@ module cht_mshr_formal
       .i_decide_valid    (decide_valid_r),
       .i_decide_op       (decide_op_r),
       .o_view            (view),
-      .i_dec_nxt         (dec_nxt),
+      .i_decide_pre      (pre),
+      .i_decide_class    (decide_class),
       .o_fill_valid      (fill_valid),
       .o_fill_op         (fill_op),
       .i_fill_issue      (fill_issue),

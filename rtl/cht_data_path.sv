@@ -8,12 +8,15 @@ module cht_data_path
     input salt_t [1:0][R-1:0] i_salt,
 
     // command queue
-    input  logic                           i_issue,
-    output logic  [$clog2(DQ_DEPTH+1)-1:0] o_dq_free,
-    input  dec_t                           i_dec_nxt,
-    input  dec_t                           i_dec,
-    input  logic                           i_mcmd_valid,
-    input  mcmd_t                          i_mcmd,
+    input  logic                                i_issue,
+    output logic       [$clog2(DQ_DEPTH+1)-1:0] o_dq_free,
+    input  logic                                i_decide_valid,
+    input  dec_t                                i_decide_pre,
+    input  dec_class_t                          i_decide_class,
+    input  mshr_view_t                          i_mshr_view,
+    input  dec_t                                i_dec,
+    input  logic                                i_mcmd_valid,
+    input  mcmd_t                               i_mcmd,
 
     // writeback entries
     output logic       [     WB_BITS:0] o_wb_free,
@@ -80,6 +83,7 @@ module cht_data_path
 );
 
   // data array command for the next cycle
+  dec_t                       dec_nxt;
   logic                       array_en;
   logic                       array_we;
   slot_t                      array_addr;
@@ -110,13 +114,16 @@ module cht_data_path
   wb_idx_t                    wb_widx;
   line_data_t                 wb_wdata;
 
+  // own copy of the decision
+  assign dec_nxt = dec_final(i_decide_valid, i_decide_pre, i_decide_class, i_mshr_view);
+
   // command queue and executor
   cht_dp_cmdq u_cmdq (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_issue           (i_issue),
       .o_dq_free         (o_dq_free),
-      .i_dec_nxt         (i_dec_nxt),
+      .i_dec_nxt         (dec_nxt),
       .i_dec             (i_dec),
       .i_mcmd_valid      (i_mcmd_valid),
       .i_mcmd            (i_mcmd),
@@ -204,14 +211,14 @@ module cht_data_path
   cht_dp_restore u_restore (
       .i_clk   (i_clk),
       .i_salt  (i_salt),
-      .i_bank  (i_dec_nxt.bank),
-      .i_victim(i_dec_nxt.victim),
-      .i_set   (i_dec_nxt.set),
+      .i_bank  (dec_nxt.bank),
+      .i_victim(dec_nxt.victim),
+      .i_set   (dec_nxt.set),
       .o_line  (restored_line)
   );
 
   always_ff @(posedge i_clk) begin
-    dec_line_r <= i_dec_nxt.req.line;
+    dec_line_r <= dec_nxt.req.line;
   end
 
   assign wb_alloc_line  = wb_restore ? restored_line : dec_line_r;

@@ -163,7 +163,8 @@ module cht_llc
   logic                                                 decide_valid;
   op_t                                                  decide_op;
   mshr_view_t                                           mshr_view;
-  dec_t                                                 dec_nxt;
+  dec_t                                                 decide_pre;
+  dec_class_t                                           decide_class;
   dec_t                                                 dec;
 
   // reservations
@@ -175,6 +176,7 @@ module cht_llc
   logic                                                 mshr_rsv_b;
   logic                                                 op_issue;
   logic       [$clog2(DQ_DEPTH+1)-1:0]                  dq_free;
+  logic       [                   1:0]                  mshr_dq_rsv;
   logic       [             WB_BITS:0]                  wb_free;
   logic                                                 tag_rsv_wb;
 
@@ -308,6 +310,7 @@ module cht_llc
       .o_rsv_r          (tag_rsv_r),
       .o_rsv_b          (tag_rsv_b),
       .i_dq_free        (dq_free),
+      .i_mshr_dq_rsv    (mshr_dq_rsv),
       .o_issue          (op_issue),
       .i_wb_free        (wb_free),
       .o_rsv_wb         (tag_rsv_wb),
@@ -316,7 +319,8 @@ module cht_llc
       .o_decide_valid   (decide_valid),
       .o_decide_op      (decide_op),
       .i_mshr_view      (mshr_view),
-      .o_dec_nxt        (dec_nxt),
+      .o_decide_pre     (decide_pre),
+      .o_decide_class   (decide_class),
       .o_dec            (dec),
       .i_way_mask       (way_mask),
       .i_occ_cap        (occ_cap),
@@ -332,7 +336,8 @@ module cht_llc
       .i_decide_valid    (decide_valid),
       .i_decide_op       (decide_op),
       .o_view            (mshr_view),
-      .i_dec_nxt         (dec_nxt),
+      .i_decide_pre      (decide_pre),
+      .i_decide_class    (decide_class),
       .o_fill_valid      (fill_valid),
       .o_fill_op         (fill_op),
       .i_fill_issue      (fill_issue),
@@ -364,6 +369,7 @@ module cht_llc
       .o_rsv_r           (mshr_rsv_r),
       .o_rsv_b           (mshr_rsv_b),
       .i_dq_free         (dq_free),
+      .o_dq_rsv          (mshr_dq_rsv),
       .o_mcmd_valid      (mcmd_valid),
       .o_mcmd            (mcmd),
       .o_release_valid   (release_valid),
@@ -377,7 +383,10 @@ module cht_llc
       .i_salt            (salt),
       .i_issue           (op_issue),
       .o_dq_free         (dq_free),
-      .i_dec_nxt         (dec_nxt),
+      .i_decide_valid    (decide_valid),
+      .i_decide_pre      (decide_pre),
+      .i_decide_class    (decide_class),
+      .i_mshr_view       (mshr_view),
       .i_dec             (dec),
       .i_mcmd_valid      (mcmd_valid),
       .i_mcmd            (mcmd),

@@ -11,7 +11,8 @@ module cht_mshr
     input  logic       i_decide_valid,
     input  op_t        i_decide_op,
     output mshr_view_t o_view,
-    input  dec_t       i_dec_nxt,
+    input  dec_t       i_decide_pre,
+    input  dec_class_t i_decide_class,
 
     // tag pipeline requests
     output logic     o_fill_valid,
@@ -53,6 +54,7 @@ module cht_mshr
     output logic                           o_rsv_r,
     output logic                           o_rsv_b,
     input  logic  [$clog2(DQ_DEPTH+1)-1:0] i_dq_free,
+    output logic  [                   1:0] o_dq_rsv,
     output logic                           o_mcmd_valid,
     output mcmd_t                          o_mcmd,
 
@@ -242,7 +244,7 @@ module cht_mshr
   always_comb begin
     compare_op       = i_compare_valid ? i_compare_op : '0;
     decide_op        = i_decide_valid ? i_decide_op : '0;
-    decision         = i_dec_nxt;
+    decision         = dec_final(i_decide_valid, i_decide_pre, i_decide_class, o_view);
     fill_done_entry  = i_fill_done_valid ? i_fill_done_entry : '0;
     fill_done_err    = i_fill_done_valid && i_fill_done_err;
     fb_release_entry = i_fb_release_valid ? i_fb_release_entry : '0;
@@ -581,7 +583,7 @@ module cht_mshr
 
   // writeback lines against the line of an entry allocated at this edge, else against the line
   // of a stale entry's offer, which then waits a cycle for a decision that does not allocate
-  assign alloc_decision = i_dec_nxt.valid && (i_dec_nxt.kind == DEC_MISS_ALLOC);
+  assign alloc_decision = decision.valid && (decision.kind == DEC_MISS_ALLOC);
   assign check_grant = check_valid && !alloc_decision;
   assign match_line = check_grant ? check_line : i_decide_op.req.line;
 
@@ -697,6 +699,9 @@ module cht_mshr
   assign dq_space = i_dq_free >= ($clog2(
       DQ_DEPTH + 1
   ))'(QUEUE_ROOM + PICK_ROOM + 32'(mcmd_valid_r) + 32'(serve_pick_valid));
+
+  // command slots taken by the pick and the command register, which the free count shows a cycle later
+  assign o_dq_rsv = 2'(serve_pick_valid) + 2'(mcmd_valid_r);
 
   // the entry in service and a last failed-fill target the next decide stage may merge behind are
   // left out

@@ -202,6 +202,7 @@ package cht_pkg;
     req_t      req;
     ticket_t   ticket;
     logic      fill_dirty;
+    logic      retried;
   } mshr_op_t;
 
   typedef enum logic [3:0] {
@@ -217,7 +218,8 @@ package cht_pkg;
     DEC_FILL_BYPASS,
     DEC_PROBE_HIT,
     DEC_PROBE_MISS,
-    DEC_WALK
+    DEC_WALK,
+    DEC_FILL_RETRY
   } dec_e;
 
   // decision of one op, made at the decide stage
@@ -257,6 +259,15 @@ package cht_pkg;
     logic        due;
     mshr_idx_t   free_entry;
   } mshr_view_t;
+
+  // outcome class of the op at the decide stage, registered with its early decision
+  typedef struct packed {
+    logic is_new;
+    logic new_error;
+    logic new_fresh;
+    logic lookup_hit;
+    logic lookup_miss;
+  } dec_class_t;
 
   // request as kept in an MSHR target slot, the line is the entry's
   typedef struct packed {
@@ -314,6 +325,47 @@ package cht_pkg;
     keystream_t ks;
     index_t     salt_right;
   } salt_t;
+
+  // Final decision from the registered early decision and the MSHR view. The tag pipeline, the
+  // MSHR file and the data path each form it from their own copies, so that none of them waits
+  // for another unit's decision in the same cycle.
+  function automatic dec_t dec_final(input logic valid, input dec_t pre, input dec_class_t cls,
+                                     input mshr_view_t view);
+    dec_t dec;
+    logic wait_new;
+    logic merge;
+    wait_new         = cls.new_fresh && view.wait_hit;
+    merge            = cls.lookup_miss && !wait_new && view.line_hit && view.line_accepts;
+    dec              = pre;
+    dec.valid        = valid;
+    dec.target       = view.line_next_target;
+    dec.wait_pred    = wait_new ? view.wait_tail : view.line_entry;
+    dec.wait_on_wait = wait_new;
+    if (cls.is_new) begin
+      dec.ticket = view.next_ticket;
+    end
+    if (merge) begin
+      dec.entry = view.line_entry;
+    end else if (cls.is_new) begin
+      dec.entry = view.free_entry;
+    end
+    if (cls.new_error) begin
+      dec.kind = view.due ? DEC_ERR : DEC_ERR_HOLD;
+    end else if (wait_new) begin
+      dec.kind = DEC_WAIT;
+    end else if (cls.lookup_hit) begin
+      dec.kind = view.due ? DEC_HIT : DEC_HIT_HOLD;
+    end else if (cls.lookup_miss) begin
+      if (!view.line_hit) begin
+        dec.kind = DEC_MISS_ALLOC;
+      end else if (view.line_accepts) begin
+        dec.kind = DEC_MISS_MERGE;
+      end else begin
+        dec.kind = DEC_WAIT;
+      end
+    end
+    return dec;
+  endfunction
 
   function automatic slot_t slot_of(input bank_t bank, input index_t set, input way_t way);
     return slot_t'({bank, set, way});

@@ -15,6 +15,7 @@ module cht_tag_arb
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                        o_new_issue,
     input  logic                        i_fill_valid,
+    input  logic                        i_fill_retried,
     output logic                        o_fill_issue,
     input  logic                        i_replay_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -28,6 +29,7 @@ module cht_tag_arb
     input  logic     [ R_FREE_BITS-1:0] i_r_free,
     input  logic     [ B_FREE_BITS-1:0] i_b_free,
     input  logic     [DQ_FREE_BITS-1:0] i_dq_free,
+    input  logic     [             1:0] i_mshr_dq_rsv,
     input  logic     [       WB_BITS:0] i_wb_free,
     output logic                        o_grant,
     output logic                        o_issue,
@@ -64,10 +66,16 @@ module cht_tag_arb
   // made in the previous cycle, which the counts do not show yet.
   assign r_ok = i_r_free > R_FREE_BITS'(rsv_r_r);
   assign b_ok = i_b_free > B_FREE_BITS'(rsv_b_r);
-  assign slot_open = i_enable && !i_bubble && (i_dq_free > DQ_FREE_BITS'(issue_r));
+  // Target service may take the last command slot, so an op issues only while two remain after
+  // every reservation the free count does not show yet.
+  assign slot_open = i_enable && !i_bubble &&
+      ((DQ_FREE_BITS + 1)'(i_dq_free) >= (DQ_FREE_BITS + 1)'(issue_r) +
+       (DQ_FREE_BITS + 1)'(i_mshr_dq_rsv) + (DQ_FREE_BITS + 1)'(2));
   assign new_ok = i_new_valid && (i_new_req.is_write ? b_ok : r_ok);
   assign replay_ok = i_replay_valid && (i_replay_is_probe || (i_replay_op.req.is_write ? b_ok : r_ok));
-  assign fill_ok = i_fill_valid && (i_wb_free > (WB_BITS + 1)'(rsv_wb_r));
+  // A retried fill goes only into a slot behind an empty one, where no op ahead writes its rows.
+  assign fill_ok = i_fill_valid && (!i_fill_retried || !issue_r) &&
+      (i_wb_free > (WB_BITS + 1)'(rsv_wb_r));
   assign walk_ok = i_walk_valid && (i_wb_free > (WB_BITS + 1)'(rsv_wb_r));
   assign walk_starved = (starve_r == STARVE_BITS'(WALK_STARVE_SLOTS));
 
@@ -150,7 +158,9 @@ module cht_tag_arb
   ));
   a_issue_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_grant |-> i_enable && !i_bubble && (i_dq_free > DQ_FREE_BITS'(issue_r)));
+    o_grant |-> i_enable && !i_bubble &&
+      ((DQ_FREE_BITS + 1)'(i_dq_free) >= (DQ_FREE_BITS + 1)'(issue_r) +
+       (DQ_FREE_BITS + 1)'(i_mshr_dq_rsv) + (DQ_FREE_BITS + 1)'(2)));
   a_rsv_r_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsv_r |-> r_ok);
   a_rsv_b_space :

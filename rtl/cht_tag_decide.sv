@@ -24,63 +24,36 @@ module cht_tag_decide
     output state_row_t            o_state_row
 );
 
-  tag_t      tag;
-  logic      wait_new;
-  logic      merge;
-  way_mask_t way_bit;
-  logic      touch;
-  logic      fill_write;
-  logic      probe_clear;
-  logic      walk_clear;
+  tag_t       tag;
+  logic       wait_new;
+  dec_class_t cls;
+  way_mask_t  way_bit;
+  logic       touch;
+  logic       fill_write;
+  logic       probe_clear;
+  logic       walk_clear;
 
   assign tag = i_pre.req.line[LINE_ADDR_BITS-1:INDEX_BITS];
 
-  // Only the fields of a new or replayed op that depend on the MSHR view are chosen here, each
-  // from the view and an outcome class registered in the compare stage. The rest of the
-  // decision arrives in i_pre.
   assign wait_new = i_new_fresh && i_view.wait_hit;
-  assign merge = i_lookup_miss && !wait_new && i_view.line_hit && i_view.line_accepts;
-
-  always_comb begin
-    o_dec              = i_pre;
-    o_dec.valid        = i_valid;
-    o_dec.target       = i_view.line_next_target;
-    o_dec.wait_pred    = wait_new ? i_view.wait_tail : i_view.line_entry;
-    o_dec.wait_on_wait = wait_new;
-    if (i_new) begin
-      o_dec.ticket = i_view.next_ticket;
-    end
-    if (merge) begin
-      o_dec.entry = i_view.line_entry;
-    end else if (i_new) begin
-      o_dec.entry = i_view.free_entry;
-    end
-    if (i_new_error) begin
-      o_dec.kind = i_view.due ? DEC_ERR : DEC_ERR_HOLD;
-    end else if (wait_new) begin
-      o_dec.kind = DEC_WAIT;
-    end else if (i_lookup_hit) begin
-      o_dec.kind = i_view.due ? DEC_HIT : DEC_HIT_HOLD;
-    end else if (i_lookup_miss) begin
-      if (!i_view.line_hit) begin
-        o_dec.kind = DEC_MISS_ALLOC;
-      end else if (i_view.line_accepts) begin
-        o_dec.kind = DEC_MISS_MERGE;
-      end else begin
-        o_dec.kind = DEC_WAIT;
-      end
-    end
-  end
+  assign cls = '{
+          is_new: i_new,
+          new_error: i_new_error,
+          new_fresh: i_new_fresh,
+          lookup_hit: i_lookup_hit,
+          lookup_miss: i_lookup_miss
+      };
+  assign o_dec = dec_final(i_valid, i_pre, cls, i_view);
 
   // row updates
   // The written rows do not depend on the view, only the enable of a new op's hit does, so the
   // compare stage can take the rows of the op one ahead before the view arrives.
-  assign way_bit     = way_mask_t'(1) << i_pre.way;
+  assign way_bit = way_mask_t'(1) << i_pre.way;
   assign o_tag_entry = '{tag: tag, epoch: i_epoch, owner: i_pre.req.domain};
-  assign touch       = i_valid && i_lookup_hit;
-  assign fill_write  = i_valid && (i_pre.kind == DEC_FILL);
+  assign touch = i_valid && i_lookup_hit;
+  assign fill_write = i_valid && (i_pre.kind == DEC_FILL);
   assign probe_clear = i_valid && (i_pre.kind == DEC_PROBE_HIT);
-  assign walk_clear  = i_valid && (i_pre.kind == DEC_WALK) && (i_inval != '0);
+  assign walk_clear = i_valid && (i_pre.kind == DEC_WALK) && (i_inval != '0);
 
   always_comb begin
     o_tag_row   = i_row;

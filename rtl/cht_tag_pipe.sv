@@ -34,6 +34,7 @@ module cht_tag_pipe
     output logic                                        o_rsv_r,
     output logic                                        o_rsv_b,
     input  logic       [DQ_FREE_BITS-1:0]               i_dq_free,
+    input  logic       [             1:0]               i_mshr_dq_rsv,
     output logic                                        o_issue,
     input  logic       [       WB_BITS:0]               i_wb_free,
     output logic                                        o_rsv_wb,
@@ -42,7 +43,8 @@ module cht_tag_pipe
     output logic                                        o_decide_valid,
     output op_t                                         o_decide_op,
     input  mshr_view_t                                  i_mshr_view,
-    output dec_t                                        o_dec_nxt,
+    output dec_t                                        o_decide_pre,
+    output dec_class_t                                  o_decide_class,
     output dec_t                                        o_dec,
     input  way_mask_t  [     DOMAINS-1:0]               i_way_mask,
     input  logic       [     DOMAINS-1:0][OCC_BITS-1:0] i_occ_cap,
@@ -58,8 +60,9 @@ module cht_tag_pipe
   logic                                         replay_grant_r;
   logic                                         walk_grant_r;
   req_t                                         new_req_r;
-  mshr_op_t                                     fill_op_r;
   /* verilator lint_off UNUSEDSIGNAL */
+  // the retry flag steers only the arbiter
+  mshr_op_t                                     fill_op_r;
   // fill_dirty is carried by fill ops only
   mshr_op_t                                     replay_op_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -180,6 +183,7 @@ module cht_tag_pipe
       .i_new_req        (i_new_req),
       .o_new_issue      (o_new_issue),
       .i_fill_valid     (i_fill_valid),
+      .i_fill_retried   (i_fill_op.retried),
       .o_fill_issue     (o_fill_issue),
       .i_replay_valid   (i_replay_valid),
       .i_replay_op      (i_replay_op),
@@ -190,6 +194,7 @@ module cht_tag_pipe
       .i_r_free         (i_r_free),
       .i_b_free         (i_b_free),
       .i_dq_free        (i_dq_free),
+      .i_mshr_dq_rsv    (i_mshr_dq_rsv),
       .i_wb_free        (i_wb_free),
       .o_grant          (grant),
       .o_issue          (o_issue),
@@ -502,8 +507,15 @@ module cht_tag_pipe
       .o_state_row     (dec_state_row)
   );
 
-  // the data path registers the victim's salt and tag from this port to restore its address
-  assign o_dec_nxt = decision_nxt;
+  // early decision and outcome class, from which the MSHR file and the data path form the decision
+  assign o_decide_pre = decide_pre_r;
+  assign o_decide_class = '{
+          is_new: decide_new_r,
+          new_error: decide_new_error_r,
+          new_fresh: decide_new_fresh_r,
+          lookup_hit: decide_lookup_hit_r,
+          lookup_miss: decide_lookup_miss_r
+      };
 
   // decision register and array writes
   always_ff @(posedge i_clk) begin

@@ -40,7 +40,7 @@ bind cht_llc cht_cov_llc u_cover (
     .i_decide_valid    (decide_valid),
     .i_decide_op       (decide_op),
     .i_mshr_view       (mshr_view),
-    .i_dec_nxt         (dec_nxt),
+    .i_dec_nxt         (u_tag.decision_nxt),
     .i_dec             (dec),
     .i_rekey_start     (rekey_start),
     .i_epoch           (epoch),

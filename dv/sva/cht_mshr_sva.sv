@@ -335,7 +335,7 @@ endmodule
 bind cht_mshr cht_mshr_sva u_mshr_sva (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
-    .i_dec             (i_dec_nxt),
+    .i_dec             (decision),
     .i_mcmd_valid      (o_mcmd_valid),
     .i_mcmd            (o_mcmd),
     .i_arvalid         (o_m_arvalid),

@@ -23,6 +23,7 @@ module cht_tag_arb_sva
     input logic [ R_FREE_BITS-1:0] i_r_free,
     input logic [ B_FREE_BITS-1:0] i_b_free,
     input logic [DQ_FREE_BITS-1:0] i_dq_free,
+    input logic [             1:0] i_mshr_dq_rsv,
     input logic [       WB_BITS:0] i_wb_free
 );
 
@@ -43,7 +44,8 @@ module cht_tag_arb_sva
   logic [WAIT_BITS-1:0] new_wait_r;
   logic [WAIT_BITS-1:0] walk_wait_r;
 
-  assign slot_free = i_enable && !i_bubble && (i_dq_free >= DQ_FREE_BITS'(2));
+  assign slot_free = i_enable && !i_bubble &&
+      ((DQ_FREE_BITS + 1)'(i_dq_free) >= (DQ_FREE_BITS + 1)'(i_mshr_dq_rsv) + (DQ_FREE_BITS + 1)'(3));
   assign wb_room = i_wb_free >= (WB_BITS + 1)'(2);
   assign new_room = i_new_write ? (i_b_free >= B_FREE_BITS'(2)) : (i_r_free >= R_FREE_BITS'(2));
   assign replay_room = i_replay_is_probe ||
@@ -131,5 +133,6 @@ bind cht_tag_arb cht_tag_arb_sva u_arb_sva (
     .i_r_free         (i_r_free),
     .i_b_free         (i_b_free),
     .i_dq_free        (i_dq_free),
+    .i_mshr_dq_rsv    (i_mshr_dq_rsv),
     .i_wb_free        (i_wb_free)
 );
