@@ -12,7 +12,8 @@ detection in the ``stuck`` mode), compiles the verifier with ``gcc -O2 -mcx16``,
 model that reports an error, does not finish, or ends without ``No error found`` fails the target. Generated code and logs go
 to ``build/model``. ``make -C model as-written`` rebuilds a model with one of the first two settled rules as first
 written and passes only if the checker reproduces the counterexample of that rule. ``make -C model broken`` shows that the
-checks can fail. None of these targets is part of CI.
+checks can fail. ``make -C model cht_pipe_hold`` and ``make -C model cht_pipe_hold_data`` run the pipeline model with a
+FILL held in place instead of retried, and both are expected to fail. None of these targets is part of CI.
 
 Message model
 -------------
@@ -55,18 +56,21 @@ file needs one free line to serve. The sizes above keep a run under five minutes
 Pipeline model
 --------------
 
-The pipeline model has one bank with one set of one way and the same two lines. Each ``clock`` step is one cycle. The
-arbiter issues at most one op (FILL, then REPLAY, then NEW) when its reservations are free, and no op in the cycle three
-after a FILL, because that op would read the tag row in the cycle the FILL writes it. Ops pass the hash stage and read the
-1RW tag row and the 1R1W state row in stage 3.
+The pipeline model has one bank with one set of one way and the same two lines, so the row of every op is a candidate
+row of every FILL. Each ``clock`` step is one cycle. The arbiter issues at most one op (FILL, then REPLAY, then NEW) when
+its reservations are free, and no op in the cycle three after a FILL, because that op would read the tag row in the cycle
+the FILL writes it. A FILL may issue in the cycle right after a NEW. Ops pass the hash stage and read the 1RW tag row and
+the 1R1W state row in stage 3.
 
-Stage 4 compares on the row read in stage 3 with the stage-6 bypass (tag and state), the stage-7 bypass (state) and the
-row written by the decision that stage 5 makes in the same cycle. It looks up the line CAM (the line entry of the op's line
-and whether it accepts targets) and the line's WAIT tail, and registers the row and this view. The decision of the same
-cycle is forwarded into the view, so ops at stages 4 and 5 are both ahead of an op at stage 3. Stage 5 decides on the
-registered row and view. It updates the MSHR file, the order counters and the line CAM, and takes the op's ticket. Stage 6
-writes the tag and state rows and queues the data command, and the pipeline command enters the queue before the MSHR command
-of the same cycle. The data path executes one command at a time with one array access a cycle, and a read-merge-write or a
+Stage 4 compares on the row read in stage 3 with the stage-6 bypass (tag and state) and the stage-7 bypass (state). For a
+NEW or REPLAY op it also takes the row written by the decision that stage 5 makes in the same cycle. A FILL allocates from
+the row without that decision. Stage 4 looks up the line CAM (the line entry of the op's line and whether it accepts
+targets) and the line's WAIT tail, and registers the row and this view. The decision of the same cycle is forwarded into
+the view, so ops at stages 4 and 5 are both ahead of an op at stage 3. Stage 5 decides on the registered row and view.
+It updates the MSHR file, the order counters and the line CAM, and takes the op's ticket. Every hit writes the state row
+at its decision, because it updates the replacement bits, which the model does not keep. Stage 6 writes the tag and
+state rows and queues the data command, and the pipeline command enters the queue before the MSHR command of the same
+cycle. The data path executes one command at a time with one array access a cycle, and a read-merge-write or a
 FILL with a dirty victim holds the queue for a second cycle while its write lands.
 
 The view does not follow what the MSHR file does on its own between the lookup and the decision: a FILL pick, a target's
@@ -82,6 +86,19 @@ decision. The entry takes the victim's data when the data path executes the comm
 Every line entry keeps one hazard bit per writeback entry. The bit is set when the entry allocates and a writeback of its
 line is announced, at an earlier edge or at the same one, and when a later announcement matches its line. The B response
 of the writeback clears it.
+
+A FILL whose row was written by the decision one ahead of it, which is in stage 6 at the FILL's own decision, is
+retried. Such a decision is a hit or a FILL that installs a line. The retried pass writes no row and queues no command. It
+returns its writeback entry and its command slot, and its entry goes back to FILLQ with a retry flag. The entry keeps its
+targets and fill buffer and wakes no WAIT entry, and it may take targets again until its FILL is picked anew, which reads
+the dirty bit again. The arbiter issues a flagged FILL only into a slot that follows an empty one, and when the slot
+before was taken it leaves the present slot empty, so the flagged FILL issues in the next one and meets no op at the
+decide stage.
+
+While a flagged entry is in FILLQ or FILLING, the arbiter may issue a stream op in any cycle in which it has no FILL,
+REPLAY or NEW to issue. A stream op stands for a hit of another request to another way of the row. It writes the state row
+at its decision and has no request, data or reservation. The stream may continue for any number of cycles, so it can
+take every slot that the arbiter leaves to it.
 
 The MSHR file picks the lowest ready entry for its one command a cycle and issues memory reads as soon as their hazards
 clear. The arbiter sees no FILL request of an entry with a hazard. Domain 1 has an empty way mask as in the message model.
@@ -106,7 +123,8 @@ ingress queue instead of admission over domains, deterministic arbitration by en
 error responses, no quotas and no replacement state. Responses are ordered per direction, which is the case of one ID,
 not through the per-ID order table. The arbiter reads the queue and response space of the current cycle, not the
 registered credits of the RTL, and the MSHR file's picker has no cycle of latency. The model checks no latency or
-throughput figure and not the depth of the R queue.
+throughput figure and not the depth of the R queue. With a single row it cannot show that ops to other rows are never
+retried, and with a single bank it has no choice LFSR, so it does not check that a retried pass leaves the LFSR alone.
 
 Properties
 ----------
@@ -126,7 +144,12 @@ downstream              No memory read of a line is issued while a writeback of 
 pipeline                The compare and decide stages see every tag and state write of every op ahead of them,
                         and the tag bank is never read in the cycle of a FILL's tag write. A partial write
                         never merges into an entry after the entry's FILL has read its dirty bit, at the pick
-                        or at the same edge (pipeline model only).
+                        or at the same edge. A FILL that allocates without the decision one ahead of it is
+                        retried, so its decision also sees every write ahead of it (pipeline model only).
+retry                   A retried FILL allocates on its second pass. A FILL request that is ready (entry in
+                        FILLQ without hazard or withholding, a writeback entry and a command slot free) issues
+                        after waiting at most ``FILL_WAIT`` (1) cycles, counted for every entry in every cycle
+                        (pipeline model only).
 messages                Memory data for an entry that issued no read, a FILL decision for an entry that is not
                         FILLING or has an unserved target, a fill buffer release for an entry that is not in
                         DRAIN, and writeback data for an entry whose line is not announced are errors.
@@ -135,19 +158,29 @@ deadlock                No reachable state lacks an enabled rule except the one 
                         accepted request answered can be reached (rumur ``liveness``).
 ======================= ====================================================================================
 
+A run of the pipeline model also fails unless each of its cover properties is reached: a FILL directly behind a NEW op,
+a retried FILL, a retried FILL waiting for its slot, a stream op issued while a retried FILL waits, and the decision of a
+retried FILL.
+
+``FILL_WAIT`` is the longest wait the checker finds. The check passes with a bound of 1 and fails with a bound of 0.
+
 Results
 -------
 
-Measured with ``make model`` on a shared eight-core host under a load average of about 30, four verifier threads.
+Measured with ``make model`` on a shared eight-core host under a load average of about 20, four verifier threads. The
+time is the one the verifier reports, without translation and compilation.
 
 ============== ============ ============== ==========
 Model          States       Rules fired    Time (s)
 ============== ============ ============== ==========
-``cht_msg``    3,879,417    14,313,217     230
-``cht_pipe``   1,642,769    3,558,403      126
+``cht_msg``    3,879,417    14,313,217     218
+``cht_pipe``   1,823,581    4,037,535      115
 ============== ============ ============== ==========
 
-Both report no error. The message model took 126 s on the same host under a load average of about 15.
+Both report no error, and the pipeline model reaches each of its cover properties. Before the retry was added, the
+pipeline model had 1,642,769 states. With the stream allowed while any FILL is pending, rather than only while a flagged
+one is, it passed 5.8 million states in 200 s with its queue still growing, so the stream was limited to flagged
+entries.
 
 ``make -C model as-written`` flips one constant in a copy of a model and runs the verifier with one thread. Each copy
 stops at its first error, within twenty seconds after compilation.
@@ -166,6 +199,25 @@ With ``ANNOUNCE_AT_DECISION`` false, a victim's line is announced by a separate 
 the first counterexample is a partial write that looks up its entry in FILLQ at stage 4 while the FILL is picked, and
 merges at stage 5. The checker reports it at the merge, a step before the FILL's decision would report the unserved
 target, so the variant passes on either message.
+
+``make -C model cht_pipe_hold`` sets ``FILL_RETRY`` to false in a copy of the pipeline model. A FILL at the compare
+stage then stays there for a cycle whenever an op is at the decide stage, the ops behind it stay where they are, and the
+op at the read stage keeps the row it has read. ``make -C model cht_pipe_hold_data`` makes the same change and also takes
+out the compare and decide stage checks and the two ownership invariants, so that only the data checks are left. Both
+targets run like ``make model`` and fail. With four verifier threads the state counts vary from run to run.
+
+======================== ============ ============== ===================================================
+Target                   States       Rules fired    Fault reported
+======================== ============ ============== ===================================================
+``cht_pipe_hold``        421,478      785,683        compare stage misses a tag or state write
+``cht_pipe_hold_data``   228,328      386,316        read returns a value other than the last write
+======================== ============ ============== ===================================================
+
+Both counterexamples are the case the retry was made for. A FILL from domain 0 installs line 1, a FILL from domain 1
+bypasses line 0 and writes no row, and a read of line 0 issues right behind them. The second FILL is held behind the
+first, and the read reads the banks in the cycle before the first FILL's tag write. It reaches the compare stage when
+that write is in stage 7, where only the state row is bypassed, and compares against the old tag with the new valid bit.
+The stage check reports this at once. Without it, the read hits on the old tag and returns the data of line 1.
 
 ``make -C model broken`` breaks one rule in a copy of a model and passes only if the checker reports the expected fault
 for each of the following. With four verifier threads the first error found can differ between runs, so a row that
@@ -193,6 +245,10 @@ the FILL withholding looks at stage 4 only            pipeline   partial write m
                                                                  its dirty bit, or FILL with an unserved
                                                                  target
 last-target service is not withheld                   pipeline   deadlock or liveness
+a FILL is never retried                               pipeline   decide stage misses a write
+the retry looks at tag writes only                    pipeline   compare or decide stage misses a write
+a flagged FILL issues into any slot                   pipeline   retried FILL retried on its second pass
+the slot a flagged FILL waits for goes to another op  pipeline   ready FILL waits past ``FILL_WAIT``
 ===================================================== ========== ===========================================
 
 Rules settled by the models
@@ -227,6 +283,9 @@ others settle what the Microarchitecture document leaves open.
    replay decides.
 #. A due pipeline push commits its ID's done counter at the end of the decide cycle, and an MSHR push at the end of
    the cycle its command is queued. A same-ID hit one cycle behind a due hit is therefore due as well.
+#. A FILL is retried when the decision one ahead of it writes a tag or state row, and a read hit counts because it
+   writes the replacement bits. A retried entry wakes no WAIT entry, so a request that found it FILLING waits for the
+   allocating pass and then replays.
 #. A FILL whose victim is clean, or that bypasses a clean line, releases its writeback reservation at its decision.
    The RTL releases it in the stage after the decision and its free count follows a cycle later, so the models free entries up to two cycles
    early. This affects only progress and throughput.
@@ -256,4 +315,9 @@ Dirty old-epoch line dropped by a non-allocating FILL         message       data
 WALK victims invalid before their addresses are known         both          downstream check with rule 1
 Write-miss traffic keeps the walker from writeback entries    none          no arbiter priority in the message model and
                                                                             no walker in the pipeline model
+FILL held at compare behind a same-row FILL                   pipeline      ``cht_pipe_hold`` and ``cht_pipe_hold_data``
+                                                                            fail, the retry passes the bypass and data
+                                                                            checks
+Retried FILL starved by a hit stream to its row               pipeline      second-pass and ``FILL_WAIT`` checks against
+                                                                            an unbounded stream
 ============================================================= ============= ===============================================

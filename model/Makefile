@@ -13,26 +13,50 @@ AS_WRITTEN := \
   pipe_late_announce:cht_pipe:ANNOUNCE_STAGE6:memory.read.issued.while.a.writeback \
   pipe_no_withhold:cht_pipe:FILL_WITHHOLD:FILL.decides.with.a.target.not.served+partial.write.merges.into.an.entry
 
-.PHONY: all as-written broken clean $(MODELS)
+# the FILL held in place at compare instead of retried, which the checker must reject: once with
+# every check, once with the data checks alone
+HOLD := cht_pipe_hold cht_pipe_hold_data
+
+.PHONY: all as-written broken clean $(MODELS) $(HOLD)
 
 all: $(MODELS)
 
-$(MODELS):
+# translate, compile and run one model: name, source
+define run_model
 	@command -v $(RUMUR) >/dev/null || { echo "$(RUMUR) not found"; exit 1; }
 	@mkdir -p $(BUILD)
-	$(RUMUR) --threads $(THREADS) --deadlock-detection stuck --output $(BUILD)/$@.c $@.m
-	$(CC) -O2 -mcx16 -o $(BUILD)/$@ $(BUILD)/$@.c -lpthread
+	$(RUMUR) --threads $(THREADS) --deadlock-detection stuck --output $(BUILD)/$(1).c $(2)
+	$(CC) -O2 -mcx16 -o $(BUILD)/$(1) $(BUILD)/$(1).c -lpthread
 	@start=$$(date +%s); \
-	timeout $(TIMEOUT) $(BUILD)/$@ > $(BUILD)/$@.log 2>&1; rc=$$?; \
+	timeout $(TIMEOUT) $(BUILD)/$(1) > $(BUILD)/$(1).log 2>&1; rc=$$?; \
 	end=$$(date +%s); \
-	grep -E 'states, .* rules fired' $(BUILD)/$@.log | sed 's/^[[:space:]]*/$@: /'; \
-	echo "$@: wall time $$((end - start)) s"; \
-	if [ $$rc -eq 124 ]; then echo "$@: ran past $(TIMEOUT) s"; exit 1; fi; \
-	if [ $$rc -ne 0 ] || ! grep -q 'No error found' $(BUILD)/$@.log; then \
-	  grep -E 'failed|deadlock|undefined|error' $(BUILD)/$@.log | head -5; \
-	  echo "$@: FAIL, see $(BUILD)/$@.log"; exit 1; \
+	grep -E 'states, .* rules fired' $(BUILD)/$(1).log | sed 's/^[[:space:]]*/$(1): /'; \
+	echo "$(1): wall time $$((end - start)) s"; \
+	if [ $$rc -eq 124 ]; then echo "$(1): ran past $(TIMEOUT) s"; exit 1; fi; \
+	if [ $$rc -ne 0 ] || ! grep -q 'No error found' $(BUILD)/$(1).log; then \
+	  grep -E 'failed|deadlock|undefined|not hit|error\(s\) found' $(BUILD)/$(1).log | head -5; \
+	  echo "$(1): FAIL, see $(BUILD)/$(1).log"; exit 1; \
 	fi; \
-	echo "$@: pass"
+	echo "$(1): pass"
+endef
+
+$(MODELS):
+	$(call run_model,$@,$@.m)
+
+# expected to fail
+cht_pipe_hold: cht_pipe.m
+	@mkdir -p $(BUILD)
+	sed -E 's/^(  FILL_RETRY: )true;/\1false;/' cht_pipe.m > $(BUILD)/$@.m
+	@grep -q '^  FILL_RETRY: false;' $(BUILD)/$@.m || { echo "$@: FILL_RETRY not found"; exit 1; }
+	$(call run_model,$@,$(BUILD)/$@.m)
+
+# expected to fail; the stage and ownership checks are taken out
+cht_pipe_hold_data: cht_pipe.m
+	@mkdir -p $(BUILD)
+	sed -E 's/^(  FILL_RETRY: )true;/\1false;/; s/^( *)assert same_row/\1-- assert same_row/; s/^(invariant "a (memory miss has no cached copy|line has at most one owner in the array and the MSHR file)")$$/\1 true |/' \
+	  cht_pipe.m > $(BUILD)/$@.m
+	@[ $$(grep -cE '^  FILL_RETRY: false;|-- assert same_row|" true [|]$$' $(BUILD)/$@.m) -eq 5 ] || { echo "$@: edits not applied"; exit 1; }
+	$(call run_model,$@,$(BUILD)/$@.m)
 
 # the design as first written; each variant must reproduce its counterexample
 as-written:
@@ -81,6 +105,10 @@ broken:
 	$(call broken_variant,pipe_withhold_new_only,cht_pipe,s/if p.op = O_NEW \| p.op = O_REPLAY then/if p.op = O_NEW then/,target not served|partial write merges)
 	$(call broken_variant,pipe_withhold_compare_only,cht_pipe,s/holds_line\(p3$(comma) ent\[e\]\.line\) \| //; s/ *\| holds_line\(p5$(comma) ent\[e\]\.line\);/;/,partial write merges|target not served)
 	$(call broken_variant,pipe_no_last_withhold,cht_pipe,s/LAST_WITHHOLD: true/LAST_WITHHOLD: false/,deadlock|liveness property)
+	$(call broken_variant,pipe_no_retry,cht_pipe,s/if p5.op = O_FILL & FILL_RETRY & writes_row\(p6\) then/if false then/,decide stage misses)
+	$(call broken_variant,pipe_retry_tag_only,cht_pipe,s/return a.valid & \(a.wr_tag \| a.wr_state\);/return a.valid \& a.wr_tag;/,stage misses a tag or state write)
+	$(call broken_variant,pipe_retry_any_slot,cht_pipe,s/RETRY_SLOT: true/RETRY_SLOT: false/,retried again on its second pass)
+	$(call broken_variant,pipe_retry_no_slot_hold,cht_pipe,s/RETRY_HOLD: true/RETRY_HOLD: false/,ready FILL issues within)
 
 clean:
 	rm -rf $(BUILD)

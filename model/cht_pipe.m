@@ -15,6 +15,14 @@ const
   LAST_WITHHOLD: true;
   -- no op issues three cycles after a FILL
   FILL_BUBBLE: true;
+  -- a FILL whose row the op one ahead writes is retried at its decision, else held in place at compare
+  FILL_RETRY: true;
+  -- a retried FILL issues only into a slot that follows an empty one
+  RETRY_SLOT: true;
+  -- the arbiter leaves a slot empty for a retried FILL that waits for one
+  RETRY_HOLD: true;
+  -- cycles a ready FILL request waits without issuing
+  FILL_WAIT: 1;
 
 type
   req_t: 1..NREQ;
@@ -37,12 +45,13 @@ type
   dq_t: 0..DQ-1;
   dq_n: 0..DQ;
   err_n: 0..ERRORS;
+  wait_n: 0..FILL_WAIT+1;
 
   kind_e: enum { RD, PW, FW };
   rst_e: enum { R_NONE, R_QUEUED, R_ACTIVE, R_DONE };
   est_e: enum { FREE, MISS, READY, FILLQ, FILLING, WAIT, HELD, DRAIN };
   wst_e: enum { W_FREE, W_RES, W_SET, W_KNOWN, W_SENT };
-  op_e: enum { O_NONE, O_NEW, O_REPLAY, O_FILL };
+  op_e: enum { O_NONE, O_NEW, O_REPLAY, O_FILL, O_STREAM };
   cmd_e: enum { C_HIT_RD, C_HIT_WR, C_HOLD_RD, C_HOLD_WR, C_FILL, C_BYPASS,
                 C_SERVE_RD, C_SERVE_WR, C_PUSH };
 
@@ -80,6 +89,8 @@ type
     woken: boolean;
     wb: wb_p;
     hz: array [wb_t] of boolean;
+    retried: boolean;
+    waited: wait_n;
   end;
 
   wb_r: record
@@ -90,12 +101,14 @@ type
   end;
 
   -- rd is the row read in stage 3 and, from stage 5 on, the row after the compare;
-  -- line, accepts and tail are the MSHR view registered at the end of stage 4
+  -- line, accepts and tail are the MSHR view registered at the end of stage 4;
+  -- kept marks a row read in stage 3 and kept there while a FILL is held at compare
   op_r: record
     op: op_e;
     r: req_p;
     e: ent_p;
     dirty: boolean;
+    kept: boolean;
     rd: row_r;
     line: ent_p;
     accepts: boolean;
@@ -286,6 +299,20 @@ begin
   return a.tag = b.tag & a.dirty = b.dirty;
 end;
 
+function writes_row(a: act_r): boolean;
+begin
+  return a.valid & (a.wr_tag | a.wr_state);
+end;
+
+-- the stream stands for hits of other requests to another way of the row
+function stream_on(): boolean;
+begin
+  for e: ent_t do
+    if ent[e].st = FILLQ & ent[e].retried | ent[e].st = FILLING & ent[e].retried then return true; endif;
+  endfor;
+  return false;
+end;
+
 function fill_ready(e: ent_t): boolean;
 begin
   return ent[e].st = FILLQ & !hazard(e) & !(FILL_WITHHOLD & claimed(e))
@@ -334,6 +361,7 @@ begin
   ent[e].line := l;
   ent[e].dom := d;
   ent[e].err := false;
+  ent[e].retried := false;
   if s = MISS then
     for w: wb_t do
       ent[e].hz[w] := w != set_now & announced(w) & wb[w].line = l
@@ -464,8 +492,9 @@ begin
     c.r := r;
     c.e := MSHRS;
     act.cmd := true;
+    -- every hit writes the row's replacement bits, which the model does not keep
+    act.wr_state := true;
     if k != RD then
-      act.wr_state := true;
       act.row.dirty := true;
       arch.dirty := true;
     endif;
@@ -532,6 +561,7 @@ begin
   ent[n].dirty := false;
   ent[n].err := false;
   ent[n].ar := false;
+  ent[n].waited := 0;
 end;
 
 -- decide stage: a FILL, with the dirty bit it read from its entry when it was picked
@@ -584,6 +614,19 @@ begin
   undefine ent[e].wb;
   undefine ent[e].hz;
   wake_line(e);
+end;
+
+-- decide stage: a FILL whose rows the op ahead wrote after this FILL's compare allocates nothing
+-- and returns its writeback entry, and its entry asks again
+procedure retry_fill(e: ent_t);
+begin
+  assert ent[e].st = FILLING "FILL retried for an entry that is not filling";
+  assert !ent[e].retried "a retried FILL is retried again on its second pass";
+  undefine wb[ent[e].wb];
+  wb[ent[e].wb].st := W_FREE;
+  undefine ent[e].wb;
+  ent[e].st := FILLQ;
+  ent[e].retried := true;
 end;
 
 procedure release_fb(e: ent_p);
@@ -694,9 +737,10 @@ begin
   return false;
 end;
 
--- one clock cycle
+-- one clock cycle; s offers a stream op to the row
+ruleset s: boolean do
 rule "clock"
-  busy()
+  busy() & (!s | stream_on())
 ==>
 var
   rd_tag: line_t;
@@ -707,6 +751,10 @@ var
   c: cmd_r;
   pick: op_r;
   fill_e: ent_p;
+  fill_seen: boolean;
+  slot_held: boolean;
+  held: boolean;
+  ready: array [ent_t] of boolean;
   mcmd: cmd_r;
   mcmd_valid: boolean;
   ms: ent_p;
@@ -720,8 +768,14 @@ begin
   undefine mcmd;
   act.valid := false;
   pick.op := O_NONE;
+  pick.kept := false;
   fill_e := MSHRS;
+  fill_seen := false;
+  slot_held := false;
   mcmd_valid := false;
+
+  -- a FILL at compare behind an op at decide stays there, and so do the ops behind it
+  held := !FILL_RETRY & p4.op = O_FILL & p5.op != O_NONE;
 
   -- stage 6 allocates the victim's writeback entry and announces its line
   if ANNOUNCE_STAGE6 & p6.valid & p6.cmd then
@@ -731,26 +785,37 @@ begin
   endif;
 
   -- issue: arbiter on the state at the start of the cycle
-  if !(FILL_BUBBLE & p4.op = O_FILL) then
+  for e: ent_t do ready[e] := fill_ready(e); endfor;
+  if !(FILL_BUBBLE & p4.op = O_FILL) & !held then
     for e: ent_t do
-      if pick.op = O_NONE & fill_ready(e) then
-        pick.op := O_FILL;
-        pick.e := e;
-        pick.dirty := ent[e].dirty;
-        fill_e := e;
+      if !fill_seen & ready[e] then
+        fill_seen := true;
+        if RETRY_SLOT & ent[e].retried & p2.op != O_NONE then
+          slot_held := RETRY_HOLD;
+        else
+          pick.op := O_FILL;
+          pick.e := e;
+          pick.dirty := ent[e].dirty;
+          fill_e := e;
+        endif;
       endif;
     endfor;
-    for e: ent_t do
-      if pick.op = O_NONE & replay_ready(e) then
-        pick.op := O_REPLAY;
-        pick.e := e;
-        pick.r := ent[e].req;
+    if !slot_held then
+      for e: ent_t do
+        if pick.op = O_NONE & replay_ready(e) then
+          pick.op := O_REPLAY;
+          pick.e := e;
+          pick.r := ent[e].req;
+        endif;
+      endfor;
+      if pick.op = O_NONE & new_ready() then
+        pick.op := O_NEW;
+        pick.r := inq[0];
+        pick.e := MSHRS;
       endif;
-    endfor;
-    if pick.op = O_NONE & new_ready() then
-      pick.op := O_NEW;
-      pick.r := inq[0];
-      pick.e := MSHRS;
+      if pick.op = O_NONE & s then
+        pick.op := O_STREAM;
+      endif;
     endif;
   endif;
 
@@ -761,7 +826,7 @@ begin
   endfor;
 
   -- read stage
-  if p3.op != O_NONE then
+  if p3.op != O_NONE & !p3.kept then
     assert !(p6.valid & p6.wr_tag) "tag bank read in the cycle of a FILL's tag write";
   endif;
   rd_tag := tag_ram;
@@ -769,17 +834,29 @@ begin
 
   -- decide stage on the registered row and view
   if p5.op != O_NONE then
-    assert same_row(p5.rd, arch) "decide stage misses a tag or state write of an earlier op";
-    if p5.op = O_FILL then
-      decide_fill(p5.e, p5.dirty, p5.rd, act, c);
+    if p5.op = O_FILL & FILL_RETRY & writes_row(p6) then
+      act.cmd := false;
+      retry_fill(p5.e);
     else
-      decide(p5.r, p5.e, p5.rd, p5, fill_e, act, c);
+      assert same_row(p5.rd, arch) "decide stage misses a tag or state write of an earlier op";
+      if p5.op = O_STREAM then
+        act.valid := true;
+        act.wr_tag := false;
+        act.wr_state := true;
+        act.row := p5.rd;
+        act.cmd := false;
+      elsif p5.op = O_FILL then
+        decide_fill(p5.e, p5.dirty, p5.rd, act, c);
+      else
+        decide(p5.r, p5.e, p5.rd, p5, fill_e, act, c);
+      endif;
     endif;
-    if !act.cmd then dqres := dqres - 1; endif;
+    if !act.cmd & p5.op != O_STREAM then dqres := dqres - 1; endif;
   endif;
 
-  -- compare stage with the stage-6 and stage-7 bypass and the decision of this cycle
-  if p4.op != O_NONE then
+  -- compare stage with the stage-6 and stage-7 bypass and, except for a FILL's allocation, the
+  -- decision of this cycle
+  if p4.op != O_NONE & !held then
     row := p4.rd;
     if p6.valid & p6.wr_tag then row.tag := p6.row.tag; endif;
     if p6.valid & p6.wr_state then
@@ -789,15 +866,19 @@ begin
       row.valid := p7.row.valid;
       row.dirty := p7.row.dirty;
     endif;
-    if act.valid & act.wr_tag then row.tag := act.row.tag; endif;
-    if act.valid & act.wr_state then
-      row.valid := act.row.valid;
-      row.dirty := act.row.dirty;
+    if p4.op != O_FILL then
+      if act.valid & act.wr_tag then row.tag := act.row.tag; endif;
+      if act.valid & act.wr_state then
+        row.valid := act.row.valid;
+        row.dirty := act.row.dirty;
+      endif;
     endif;
-    assert same_row(row, arch) "compare stage misses a tag or state write of an earlier op";
+    if p4.op != O_FILL | !writes_row(act) then
+      assert same_row(row, arch) "compare stage misses a tag or state write of an earlier op";
+    endif;
     look := p4;
     look.rd := row;
-    if p4.op != O_FILL then
+    if p4.op = O_NEW | p4.op = O_REPLAY then
       look.line := line_entry(req[p4.r].line);
       look.accepts := look.line != MSHRS & accepts(look.line);
       look.tail := wtail[req[p4.r].line];
@@ -875,7 +956,7 @@ begin
   endfor;
 
   -- issue takes its reservations
-  if pick.op != O_NONE then
+  if pick.op != O_NONE & pick.op != O_STREAM then
     dqres := dqres + 1;
     if pick.op = O_FILL then
       w := free_wb_idx();
@@ -903,6 +984,19 @@ begin
     endif;
   endif;
 
+  -- cycles a ready FILL request has waited
+  for e: ent_t do
+    if ent[e].st = FILLQ then
+      if ready[e] then
+        if ent[e].waited <= FILL_WAIT then ent[e].waited := ent[e].waited + 1; endif;
+      else
+        ent[e].waited := 0;
+      endif;
+    elsif is_line_state(ent[e].st) then
+      ent[e].waited := 0;
+    endif;
+  endfor;
+
   -- advance
   p7 := p6;
   if p7.valid then
@@ -921,23 +1015,38 @@ begin
     p6.valid := false;
     undefine p6cmd;
   endif;
-  if p4.op != O_NONE then
-    p5 := look;
-  else
+  if held then
     undefine p5;
     p5.op := O_NONE;
+    if p3.op != O_NONE & !p3.kept then
+      p3.kept := true;
+      p3.rd.tag := rd_tag;
+      p3.rd.valid := rd_state.valid;
+      p3.rd.dirty := rd_state.dirty;
+    endif;
+  else
+    if p4.op != O_NONE then
+      p5 := look;
+    else
+      undefine p5;
+      p5.op := O_NONE;
+    endif;
+    p4 := p3;
+    if p4.op != O_NONE then
+      if !p4.kept then
+        p4.rd.tag := rd_tag;
+        p4.rd.valid := rd_state.valid;
+        p4.rd.dirty := rd_state.dirty;
+      endif;
+      p4.kept := false;
+    endif;
+    p3 := p2;
+    p2 := pick;
+    if p2.op = O_NONE then undefine p2; p2.op := O_NONE; endif;
   endif;
-  p4 := p3;
-  if p4.op != O_NONE then
-    p4.rd.tag := rd_tag;
-    p4.rd.valid := rd_state.valid;
-    p4.rd.dirty := rd_state.dirty;
-  endif;
-  p3 := p2;
-  p2 := pick;
-  if p2.op = O_NONE then undefine p2; p2.op := O_NONE; endif;
   set_now := WBS;
 end;
+endruleset;
 
 -- upstream
 
@@ -1128,3 +1237,25 @@ invariant "tickets never run ahead"
 
 liveness "every request eventually responds"
   all_done();
+
+-- retried FILL
+
+invariant "a ready FILL issues within FILL_WAIT cycles"
+  forall e: ent_t do
+    ent[e].st != FILLQ | ent[e].waited <= FILL_WAIT
+  endforall;
+
+cover "a FILL follows a NEW op directly"
+  p4.op = O_FILL & p5.op = O_NEW;
+
+cover "a stream op issues while a retried FILL waits"
+  p2.op = O_STREAM & exists e: ent_t do ent[e].st = FILLQ & ent[e].retried endexists;
+
+cover "a FILL is retried"
+  exists e: ent_t do ent[e].st = FILLQ & ent[e].retried endexists;
+
+cover "a retried FILL waits for a slot"
+  exists e: ent_t do ent[e].st = FILLQ & ent[e].retried & ent[e].waited > 0 endexists;
+
+cover "a retried FILL decides"
+  exists e: ent_t do ent[e].st = DRAIN & ent[e].retried endexists;
