@@ -25,17 +25,26 @@ struct LatencyFigures {
   }
 };
 
-void check_data(cht::Harness &h, const cht::Txn &txn) {
+// beat k of a read carries line half halves[k]
+void check_beats(cht::Harness &h, const cht::Txn &txn, const std::vector<int> &halves) {
   const cht::Line expected = h.dram.peek(cht::line_of(txn.addr));
-  if (txn.rdata.size() != 2) {
-    h.fail("perf_latency: read did not return two beats");
+  if (txn.rdata.size() != halves.size()) {
+    h.fail("perf_latency: read returned the wrong number of beats");
     return;
   }
-  for (size_t beat = 0; beat < 2; ++beat)
-    if (!std::equal(txn.rdata[beat].begin(), txn.rdata[beat].end(), expected.begin() + 32 * beat))
+  for (size_t beat = 0; beat < halves.size(); ++beat)
+    if (!std::equal(txn.rdata[beat].begin(), txn.rdata[beat].end(), expected.begin() + 32 * halves[beat]))
       h.fail("perf_latency: read data differs from memory");
   for (uint8_t resp : txn.resp)
     if (resp != cht::RESP_OKAY) h.fail("perf_latency: read returned an error response");
+}
+
+void check_data(cht::Harness &h, const cht::Txn &txn) { check_beats(h, txn, {0, 1}); }
+
+void print_figures(const char *name, const LatencyFigures &f) {
+  std::printf("  %-22s %6llu hits  min %llu  mean %.2f  max %llu\n", name, (unsigned long long)f.count,
+              (unsigned long long)(f.count ? f.best : 0), f.count ? double(f.total) / f.count : 0.0,
+              (unsigned long long)f.worst);
 }
 
 }  // namespace
@@ -94,11 +103,29 @@ CHT_TEST(perf_latency) {
     h.drain(100000, 4);
   }
 
+  // lone reads that start in the upper half: single beats and WRAP bursts
+  LatencyFigures upper_single;
+  LatencyFigures upper_wrap;
+  core.set_max_outstanding(1);
+  for (uint64_t line : warm) {
+    core.issue_read((line << 6) | 32, stream_id, DOMAIN, 0, 5, cht::BURST_INCR, false, [&](const cht::Txn &txn) {
+      check_beats(h, txn, {1});
+      upper_single.add(txn.latency());
+    });
+    core.issue_read((line << 6) | 32, stream_id, DOMAIN, 1, 5, cht::BURST_WRAP, false, [&](const cht::Txn &txn) {
+      check_beats(h, txn, {1, 0});
+      upper_wrap.add(txn.latency());
+    });
+  }
+  h.drain();
+
   const uint32_t hits = h.apb_rd(cht::reg::dom(DOMAIN, cht::reg::HIT_COUNT)) - hits_before;
   const uint32_t misses = h.apb_rd(cht::reg::dom(DOMAIN, cht::reg::MISS_COUNT)) - misses_before;
-  const uint64_t requests = single.count + first_of_pair.count + second_of_pair.count;
+  const uint64_t requests =
+      single.count + first_of_pair.count + second_of_pair.count + upper_single.count + upper_wrap.count;
 
-  const uint64_t worst = std::max({single.worst, first_of_pair.worst, second_of_pair.worst});
+  const uint64_t worst =
+      std::max({single.worst, first_of_pair.worst, second_of_pair.worst, upper_single.worst, upper_wrap.worst});
   std::printf("perf_latency: read hit, AR handshake to first R beat, target <= %llu cycles\n",
               (unsigned long long)HIT_LATENCY_LIMIT);
   std::printf("  single-ID stream       %6llu hits  min %llu  mean %.2f  max %llu\n",
@@ -113,12 +140,20 @@ CHT_TEST(perf_latency) {
               (unsigned long long)second_of_pair.count, (unsigned long long)second_of_pair.best,
               second_of_pair.count ? double(second_of_pair.total) / second_of_pair.count : 0.0,
               (unsigned long long)second_of_pair.worst, (unsigned long long)not_adjacent);
+  print_figures("upper half, one beat", upper_single);
+  print_figures("upper half, WRAP", upper_wrap);
   std::printf("  HIT_COUNT +%u  MISS_COUNT +%u over %llu requests\n", hits, misses,
               (unsigned long long)requests);
+  std::printf("perf_latency upper_half single_max=%llu wrap_max=%llu target=%llu: %s\n",
+              (unsigned long long)upper_single.worst, (unsigned long long)upper_wrap.worst,
+              (unsigned long long)HIT_LATENCY_LIMIT,
+              std::max(upper_single.worst, upper_wrap.worst) <= HIT_LATENCY_LIMIT ? "PASS" : "FAIL");
   std::printf("perf_latency: worst %llu cycles, target %llu: %s\n", (unsigned long long)worst,
               (unsigned long long)HIT_LATENCY_LIMIT, worst <= HIT_LATENCY_LIMIT ? "PASS" : "FAIL");
 
-  if (requests == 0 || single.count != 2 * warm.size()) h.fail("perf_latency: not every request completed");
+  if (requests == 0 || single.count != 2 * warm.size() || upper_single.count != warm.size() ||
+      upper_wrap.count != warm.size())
+    h.fail("perf_latency: not every request completed");
   if (misses != 0 || hits != requests) h.fail("perf_latency: the measured requests were not all hits");
   if (not_adjacent * 10 > second_of_pair.count)
     h.fail("perf_latency: most same-ID pairs were not accepted back to back");

@@ -1,0 +1,366 @@
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "line_groups.h"
+#include "test_util.h"
+
+using namespace cht;
+
+namespace {
+
+// tag row written at the latest this many cycles after the first R beat of the miss's last target:
+// the entry asks for its FILL before that beat leaves, the FILL is granted within two ready cycles,
+// a retry is decided at its decide stage (4 cycles after the grant) and offered again through the
+// picker (2 cycles), the retried FILL is granted behind one empty slot (2 cycles) and writes its
+// tag row from the decision register (5 cycles after its grant); 2 + 4 + 2 + 2 + 5 = 15, with a
+// stale-line check and a withheld offer on the way (2 cycles) and a margin of 7
+constexpr int FILL_BOUND = 24;
+
+HarnessOptions hang_watchdog() {
+  HarnessOptions o;
+  o.stall_limit = 4000;
+  o.max_cycles = 4'000'000;
+  return o;
+}
+
+// every response of the requesters: OKAY, the right number of beats, RLAST on the last
+struct Responses {
+  Harness& h;
+  uint64_t seen = 0;
+  explicit Responses(Harness& harness, const std::vector<Requester*>& rq) : h(harness) {
+    for (auto* r : rq)
+      r->set_callback([this](const Txn& t) {
+        seen++;
+        size_t beats = t.write ? 1 : size_t(t.len) + 1;
+        if (t.resp.size() != beats) {
+          h.fail(fmt("%s %02x of line %011llx: %zu responses, expected %zu", t.write ? "write" : "read", t.id,
+                     (unsigned long long)line_of(t.addr), t.resp.size(), beats));
+          return;
+        }
+        for (size_t k = 0; k < beats; k++)
+          if (t.resp[k] != RESP_OKAY)
+            h.fail(fmt("%s %02x of line %011llx: response %u, expected OKAY", t.write ? "write" : "read", t.id,
+                       (unsigned long long)line_of(t.addr), t.resp[k]));
+        if (!t.write && (t.rlast.empty() || !t.rlast.back()))
+          h.fail(fmt("read %02x of line %011llx: no RLAST on its last beat", t.id, (unsigned long long)line_of(t.addr)));
+      });
+  }
+};
+
+// completion of each downstream line read
+struct FillWatch : Observer {
+  Harness& h;
+  std::map<uint64_t, uint64_t> done;
+  explicit FillWatch(Harness& harness) : h(harness) { h.add_observer(this); }
+  void on_dn_read_done(uint8_t, uint64_t line, const Line&, uint8_t) override { done[line] = h.cycle(); }
+};
+
+uint64_t fresh_line(Harness& h, std::set<uint64_t>& used) {
+  for (;;) {
+    uint64_t line = h.rand_range(1, (uint64_t{1} << 42) - 1);
+    if (used.insert(line).second) return line;
+  }
+}
+
+uint32_t partial_strobe(Harness& h) {
+  uint32_t s = uint32_t(h.rng()) & uint32_t(h.rng());
+  return s == 0xFFFFFFFFu ? 0x7FFFFFFFu : (s | 1u);
+}
+
+bool all_idle(const std::vector<Requester*>& rq) {
+  for (auto* r : rq)
+    if (!r->idle()) return false;
+  return true;
+}
+
+// fixes the backdoor row layout so that the model can locate lines
+void warm_and_scan(Bench& b, Requester& r, uint8_t domain, std::set<uint64_t>& used, std::vector<uint64_t>& out, int n) {
+  for (int i = 0; i < n; i++) {
+    uint64_t line = fresh_line(b.h, used);
+    out.push_back(line);
+    r.read_line(line, uint8_t(r.id_lo()), domain);
+  }
+  if (!b.h.drain()) b.h.fail("warm-up reads did not drain");
+  b.m.scan_arrays(true);
+}
+
+}  // namespace
+
+// Target service meets a hit stream while the command queue is nearly full. Partial write hits to
+// one line (read-merge-write) with single-beat reads of that line right behind them hold the queue
+// head, more read hits keep a NEW op ready every cycle, and the fills of misses with due targets
+// return at swept times, so service finds one and two free command slots.
+CHT_TEST(tr1_slot_reservation) {
+  return verdict("tr1_slot_reservation", [&](std::string& note) {
+    Bench b(ctx, hang_watchdog());
+    Harness& h = b.h;
+    assert_mode(h);
+    auto rq = requesters(h, 4, 8);
+    Responses responses(h, rq);
+    b.start();
+    std::set<uint64_t> used;
+
+    std::vector<uint64_t> hot;
+    warm_and_scan(b, *rq[1], 1, used, hot, 17);
+    const uint64_t merged = hot.back();
+    hot.pop_back();
+
+    const int rounds = scaled(ctx, 120);
+    uint64_t issued = 0, misses = 0;
+    for (int round = 0; round < rounds; round++) {
+      const int latency = 12 + (round % 13) * 4;
+      const int offset = (round * 7) % (latency + 12);
+      h.dram.knobs.read_lat_min = h.dram.knobs.read_lat_max = latency;
+      h.dram.knobs.write_lat_min = h.dram.knobs.write_lat_max = 20;
+
+      // misses whose targets are due as soon as their fills return
+      for (int j = 0; j < 4; j++) rq[3]->read_line(fresh_line(h, used), uint8_t(48 + j), 3);
+      for (int j = 0; j < 2; j++) partial_line_write(b, *rq[3], fresh_line(h, used), uint8_t(52 + j), 3, nullptr);
+      misses += 6;
+      h.tick(offset);
+
+      // hit stream
+      const int stream = 24 + (round % 5) * 8;
+      for (int k = 0; k < stream; k++) {
+        const uint64_t half = uint64_t(32 * (k & 1));
+        rq[0]->issue_write((merged << 6) + half, uint8_t(k % 2), 0, {b.random_beat()}, {partial_strobe(h)}, 0, 5);
+        rq[1]->issue_read((merged << 6) + half, uint8_t(16 + k % 4), 1, 0, 5);
+        rq[2]->issue_read((hot[size_t(k) % hot.size()] << 6) + uint64_t(32 * ((k >> 1) & 1)), uint8_t(32 + k % 4), 2,
+                          0, 5);
+        if (k % 4 == 0) rq[2]->read_line(hot[size_t(k * 5 + 3) % hot.size()], uint8_t(36 + (k / 4) % 4), 2);
+      }
+      issued += uint64_t(stream) * 3 + uint64_t((stream + 3) / 4);
+      if (!h.run_until([&] { return all_idle(rq); }, 20000)) {
+        h.fail(fmt("round %d (memory latency %d, stream %d cycles after the misses): requests still outstanding "
+                   "20000 cycles later",
+                   round, latency, offset));
+        break;
+      }
+    }
+    issued += misses;
+    h.drain();
+    if (responses.seen != issued + hot.size() + 1)
+      h.fail(fmt("%llu responses for %llu requests", (unsigned long long)responses.seen,
+                 (unsigned long long)(issued + hot.size() + 1)));
+    note = fmt("%d rounds, %llu requests with %llu misses, %llu reads checked", rounds, (unsigned long long)issued,
+               (unsigned long long)misses, (unsigned long long)b.m.reads_checked());
+    return b.finish();
+  });
+}
+
+// Two misses to lines that share every candidate row the hash allows fill back to back, the first
+// dirty from a partial write, and reads of both lines arrive right behind the fills at swept
+// offsets. When both FILLs choose the same row, the second must see the first one's way.
+CHT_TEST(tr2_fill_row_read_behind) {
+  return verdict("tr2_fill_row_read_behind", [&](std::string& note) {
+    Bench b(ctx, hang_watchdog());
+    Harness& h = b.h;
+    assert_mode(h);
+    auto rq = requesters(h, 3, 8);
+    Responses responses(h, rq);
+    FillWatch fills(h);
+    b.start();
+    std::set<uint64_t> used;
+    std::vector<uint64_t> warm;
+    warm_and_scan(b, *rq[2], 2, used, warm, 16);
+    const SaltSet& salts = b.m.salts().current();
+    const Geometry& g = b.m.geometry();
+
+    const int latency = 24;
+    const int rounds = scaled(ctx, 240);
+    int same_row = 0, banks = 0;
+    uint64_t requests = warm.size();
+    for (int round = 0; round < rounds; round++) {
+      const int skew = round % 7 - 3;
+      const int offset = (round / 7) % 24;
+      LineGroup group = line_group(fresh_line(h, used), salts, g, 1, 2);
+      if (group.lines.size() < 2 || !group_consistent(group, salts, g)) {
+        h.fail("no two lines share the candidate sets");
+        break;
+      }
+      banks = group.banks;
+      const uint64_t first = group.lines[0], second = group.lines[1];
+      used.insert(second);
+      h.dram.set_read_latency(first, latency + 3);
+      h.dram.set_read_latency(second, latency + 3 + skew);
+
+      partial_line_write(b, *rq[0], first, 0, 0, nullptr);
+      if (round % 2)
+        partial_line_write(b, *rq[1], second, 16, 1, nullptr);
+      else
+        rq[1]->read_line(second, 16, 1);
+      if (!h.run_until([&] { return fills.done.count(first) && fills.done.count(second); }, 2000)) {
+        h.fail(fmt("round %d: the fills of lines %011llx and %011llx did not return", round,
+                   (unsigned long long)first, (unsigned long long)second));
+        break;
+      }
+      const uint64_t last_fill = std::max(fills.done[first], fills.done[second]);
+      if (h.cycle() < last_fill + uint64_t(offset)) h.tick(int(last_fill + uint64_t(offset) - h.cycle()));
+      rq[2]->read_line(first, 32, 2);
+      rq[2]->issue_read((second << 6) + 32, 33, 2, 0, 5);
+      requests += 4;
+      if (!h.run_until([&] { return all_idle(rq); }, 5000)) {
+        h.fail(fmt("round %d: requests still outstanding 5000 cycles after the fills", round));
+        break;
+      }
+
+      int bank_a, set_a, way_a, bank_b, set_b, way_b;
+      const bool have_a = b.m.locate(first, bank_a, set_a, way_a);
+      const bool have_b = b.m.locate(second, bank_b, set_b, way_b);
+      if (!have_a || !have_b) {
+        h.fail(fmt("round %d: line %011llx %s and line %011llx %s after their FILLs, with free ways in every "
+                   "candidate row",
+                   round, (unsigned long long)first, have_a ? "cached" : "not cached", (unsigned long long)second,
+                   have_b ? "cached" : "not cached"));
+        break;
+      }
+      if (bank_a == bank_b && set_a == set_b) {
+        same_row++;
+        if (way_a == way_b) h.fail(fmt("round %d: both lines in way %d of one row", round, way_a));
+      }
+    }
+    h.drain();
+    if (responses.seen != requests)
+      h.fail(fmt("%llu responses for %llu requests", (unsigned long long)responses.seen, (unsigned long long)requests));
+    if (same_row == 0) h.fail("no round placed both lines in one row, so the case was not exercised");
+    printf("tr2_fill_row_read_behind rounds=%d same_row=%d shared_banks=%d\n", rounds, same_row, banks);
+    note = fmt("%d rounds, %d with both FILLs in one row, lines sharing %d banks, %llu reads checked", rounds, same_row,
+               banks, (unsigned long long)b.m.reads_checked());
+    return b.finish();
+  });
+}
+
+// A stream of single-beat hits to one line writes that line's row every cycle, while misses to
+// lines that have the row among their candidates fill. Each FILL must write its tag row within
+// FILL_BOUND cycles of its target's first R beat.
+CHT_TEST(tr2_fill_hit_stream) {
+  return verdict("tr2_fill_hit_stream", [&](std::string& note) {
+    Bench b(ctx, hang_watchdog());
+    Harness& h = b.h;
+    assert_mode(h);
+    auto rq = requesters(h, 4, 8);
+    Responses responses(h, rq);
+    b.start();
+    std::set<uint64_t> used;
+    std::vector<uint64_t> warm;
+    warm_and_scan(b, *rq[0], 0, used, warm, 16);
+    const SaltSet& salts = b.m.salts().current();
+    const Geometry& g = b.m.geometry();
+
+    // the streamed line, in a bank that its group shares
+    uint64_t hot = 0;
+    int hot_bank = -1, hot_set = -1;
+    LineGroup group;
+    for (uint64_t line : warm) {
+      int bank, set, way;
+      if (!b.m.locate(line, bank, set, way)) continue;
+      LineGroup candidate = line_group(line, salts, g, 4, 64);
+      if (bank < candidate.banks && candidate.lines.size() > 8 && group_consistent(candidate, salts, g)) {
+        hot = line;
+        hot_bank = bank;
+        hot_set = set;
+        group = candidate;
+        break;
+      }
+    }
+    if (hot_bank < 0) {
+      h.fail("no warm line sits in a bank that its line group shares");
+      return b.finish();
+    }
+    for (uint64_t line : group.lines) used.insert(line);
+
+    uint64_t stream_issues = 0;
+    bool counting = false;
+    h.on_issue([&](const IssueEvent& e, const Txn*) {
+      if (counting && e.line == hot) stream_issues++;
+    });
+    uint64_t requests = warm.size();
+    // three readers of single beats, and every eighth request of the third a partial write
+    auto feed = [&] {
+      for (int k = 0; k < 3; k++)
+        while (rq[size_t(k)]->queued() < 4) {
+          const uint64_t addr = (hot << 6) + uint64_t(32 * (requests & 1));
+          if (k == 2 && requests % 8 == 0)
+            rq[2]->issue_write(addr, uint8_t(36 + requests % 2), 2, {b.random_beat()}, {partial_strobe(h)}, 0, 5);
+          else
+            rq[size_t(k)]->issue_read(addr, uint8_t(16 * k + requests % 4), uint8_t(k), 0, 5);
+          requests++;
+        }
+    };
+    h.dram.knobs.read_lat_min = h.dram.knobs.read_lat_max = 20;
+    for (int i = 0; i < 200; i++) {
+      feed();
+      h.tick();
+    }
+
+    const int fills = std::min<int>(scaled(ctx, 48), int(group.lines.size()) - 1);
+    int worst = 0, late = 0, never = 0, measured = 0;
+    uint64_t busy_cycles = 0;
+    counting = true;
+    const uint64_t counted_from = h.cycle();
+    for (int j = 0; j < fills; j++) {
+      const uint64_t line = group.lines[size_t(j + 1)];
+      h.dram.knobs.read_lat_min = h.dram.knobs.read_lat_max = 16 + (j % 9) * 3;
+      uint64_t first_beat = 0;
+      bool done = false;
+      if (j % 3 == 2)
+        partial_line_write(b, *rq[3], line, 52, 3, [&](const Txn& t) {
+          first_beat = t.first_cycle;
+          done = true;
+        });
+      else
+        rq[3]->read_line(line, uint8_t(48 + j % 4), 3, [&](const Txn& t) {
+          first_beat = t.first_cycle;
+          done = true;
+        });
+      requests++;
+      uint64_t installed = 0;
+      int bank, set, way;
+      const uint64_t start = h.cycle();
+      while (h.cycle() - start < 3000) {
+        feed();
+        h.tick();
+        if (!installed && b.m.locate(line, bank, set, way)) installed = h.cycle();
+        if (installed && done) break;
+        if (done && h.cycle() > first_beat + 200) break;
+      }
+      if (!done) {
+        h.fail(fmt("miss %d to line %011llx: no response within 3000 cycles", j, (unsigned long long)line));
+        break;
+      }
+      if (!installed) {
+        never++;
+        h.fail(fmt("miss %d to line %011llx: FILL did not write its tag row within 200 cycles of the first R beat "
+                   "while line %011llx was streamed",
+                   j, (unsigned long long)line, (unsigned long long)hot));
+        continue;
+      }
+      const int wait = int(int64_t(installed) - int64_t(first_beat));
+      worst = measured++ ? std::max(worst, wait) : wait;
+      if (wait > FILL_BOUND) {
+        late++;
+        h.fail(fmt("miss %d to line %011llx: tag row written %d cycles after the first R beat, bound %d", j,
+                   (unsigned long long)line, wait, FILL_BOUND));
+      }
+    }
+    busy_cycles = h.cycle() - counted_from;
+    counting = false;
+    const double stream_rate = busy_cycles ? double(stream_issues) / double(busy_cycles) : 0.0;
+    if (!h.run_until([&] { return all_idle(rq); }, 20000)) h.fail("the hit stream did not drain");
+    h.drain();
+    if (responses.seen != requests)
+      h.fail(fmt("%llu responses for %llu requests", (unsigned long long)responses.seen, (unsigned long long)requests));
+    if (stream_rate < 0.75) h.fail(fmt("the hit stream issued in %.2f of the cycles, too few to keep its row busy", stream_rate));
+    printf("tr2_fill_hit_stream fills=%d measured=%d worst_wait=%d bound=%d late=%d never=%d stream_rate=%.3f "
+           "row=%d/%d: %s\n",
+           fills, measured, worst, FILL_BOUND, late, never, stream_rate, hot_bank, hot_set, h.errors() ? "FAIL" : "PASS");
+    note = fmt("%d FILLs beside a hit stream issuing in %.2f of the cycles, worst %d cycles after the first beat (bound "
+               "%d)",
+               measured, stream_rate, worst, FILL_BOUND);
+    return b.finish();
+  });
+}
