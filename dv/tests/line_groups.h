@@ -16,8 +16,8 @@ struct LineGroup {
   std::vector<uint64_t> lines;  // the anchor first
 };
 
-// Tags that keep every bank below `banks` on the same set as bank 0. H is linear in the tag, so
-// they form the null space of the stacked matrices H_i ^ H_0, returned here as a basis.
+// tag differences that keep banks 1 .. banks-1 on bank 0's set, a basis of the null space of the
+// stacked H_i ^ H_0 (H is linear in the tag)
 inline std::vector<uint64_t> shared_set_basis(const SaltSet& ss, const Geometry& g, int banks) {
   const unsigned tags = g.tag_bits;
   std::vector<uint64_t> rows;
@@ -25,7 +25,8 @@ inline std::vector<uint64_t> shared_set_basis(const SaltSet& ss, const Geometry&
     for (unsigned bit = 0; bit < g.index_bits; bit++) {
       uint64_t row = 0;
       for (unsigned j = 0; j < tags; j++) {
-        uint32_t column = toeplitz(uint64_t(1) << j, ss.bank[size_t(i)].ks, g) ^ toeplitz(uint64_t(1) << j, ss.bank[0].ks, g);
+        const uint64_t unit = uint64_t(1) << j;
+        uint32_t column = toeplitz(unit, ss.bank[size_t(i)].ks, g) ^ toeplitz(unit, ss.bank[0].ks, g);
         if ((column >> bit) & 1) row |= uint64_t(1) << j;
       }
       rows.push_back(row);
@@ -59,8 +60,7 @@ inline std::vector<uint64_t> shared_set_basis(const SaltSet& ss, const Geometry&
   return basis;
 }
 
-// The group of the anchor over as many banks as leave at least 2^min_dims lines, with up to
-// `want` lines. Bank 0's set fixes each line's index.
+// the anchor's group over as many banks as leave 2^min_dims lines, bank 0's set fixing each index
 inline LineGroup line_group(uint64_t anchor, const SaltSet& ss, const Geometry& g, unsigned min_dims, size_t want) {
   LineGroup out;
   std::vector<uint64_t> basis;

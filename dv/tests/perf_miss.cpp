@@ -22,7 +22,7 @@ constexpr double PIPELINE_LINES_PER_CYCLE = 1.0 / 3.0;
 constexpr int SHORT_LATENCY = 40;
 constexpr int LONG_LATENCY = 200;
 
-// one way per domain in the write phase, and the lines written into each group before the window
+// line groups of the write phase
 constexpr unsigned GROUP_MIN_DIMS = 5;
 constexpr int GROUPS_PER_DOMAIN = 32;
 
@@ -100,8 +100,7 @@ struct MissBench {
     last = double(last_total) / samples;
   }
 
-  // Every stream's requests are queued up front, and the window opens after the warm-up. Every
-  // stream must still have requests waiting when it closes.
+  // requests queued up front, and no stream may run dry inside the window
   template <typename Issue>
   Figures run(uint64_t warmup, uint64_t window, int per_stream, Issue issue) {
     for (int k = 0; k < STREAMS; k++)
@@ -189,9 +188,8 @@ CHT_TEST(perf_miss) {
     if (!all_in_flight)
       h.fail(fmt("perf_miss: at most %d reads outstanding at the downstream port, MSHRS is %d", peak, h.cfg.mshrs));
 
-    // Write misses that allocate and evict dirty lines. Each domain gets one way, and each stream
-    // writes lines of groups that share their candidate sets, so a group's rows fill after a few
-    // lines and later FILLs there evict the dirty lines written before.
+    // write misses evicting dirty lines, with one way per domain so that a line group's rows fill
+    // after a few writes
     mb.configure(SHORT_LATENCY);
     for (int d = 0; d < STREAMS; d++)
       if (h.apb_write(reg::dom(d, reg::WAY_MASK), 1u << (d % h.cfg.ways))) h.fail("WAY_MASK write refused");
@@ -252,7 +250,8 @@ CHT_TEST(perf_miss) {
                "%.3f and %.3f lines a cycle, %llu reads checked",
                reads[0].f.rate(), reads[1].f.rate(), SHORT_LATENCY, LONG_LATENCY, peak, full.rate(), partial.rate(),
                (unsigned long long)checked);
-    if (checked < reads[0].f.lines + reads[1].f.lines) h.fail("perf_miss: the model checked fewer reads than completed");
+    if (checked < reads[0].f.lines + reads[1].f.lines)
+      h.fail("perf_miss: the model checked fewer reads than completed");
     return mb.b.finish();
   });
 }

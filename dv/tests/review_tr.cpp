@@ -46,7 +46,8 @@ struct Responses {
             h.fail(fmt("%s %02x of line %011llx: response %u, expected OKAY", t.write ? "write" : "read", t.id,
                        (unsigned long long)line_of(t.addr), t.resp[k]));
         if (!t.write && (t.rlast.empty() || !t.rlast.back()))
-          h.fail(fmt("read %02x of line %011llx: no RLAST on its last beat", t.id, (unsigned long long)line_of(t.addr)));
+          h.fail(fmt("read %02x of line %011llx: no RLAST on its last beat", t.id,
+                     (unsigned long long)line_of(t.addr)));
       });
   }
 };
@@ -78,7 +79,8 @@ bool all_idle(const std::vector<Requester*>& rq) {
 }
 
 // fixes the backdoor row layout so that the model can locate lines
-void warm_and_scan(Bench& b, Requester& r, uint8_t domain, std::set<uint64_t>& used, std::vector<uint64_t>& out, int n) {
+void warm_and_scan(Bench& b, Requester& r, uint8_t domain, std::set<uint64_t>& used, std::vector<uint64_t>& out,
+                   int n) {
   for (int i = 0; i < n; i++) {
     uint64_t line = fresh_line(b.h, used);
     out.push_back(line);
@@ -90,10 +92,8 @@ void warm_and_scan(Bench& b, Requester& r, uint8_t domain, std::set<uint64_t>& u
 
 }  // namespace
 
-// Target service meets a hit stream while the command queue is nearly full. Partial write hits to
-// one line (read-merge-write) with single-beat reads of that line right behind them hold the queue
-// head, more read hits keep a NEW op ready every cycle, and the fills of misses with due targets
-// return at swept times, so service finds one and two free command slots.
+// target service against a hit stream while read-merge-writes of one line, each with a read of the
+// line behind it, hold the command queue's head and fills return at swept times
 CHT_TEST(tr1_slot_reservation) {
   return verdict("tr1_slot_reservation", [&](std::string& note) {
     Bench b(ctx, hang_watchdog());
@@ -152,9 +152,8 @@ CHT_TEST(tr1_slot_reservation) {
   });
 }
 
-// Two misses to lines that share every candidate row the hash allows fill back to back, the first
-// dirty from a partial write, and reads of both lines arrive right behind the fills at swept
-// offsets. When both FILLs choose the same row, the second must see the first one's way.
+// two misses to lines with shared candidate rows fill back to back, and reads of both lines follow
+// at swept offsets
 CHT_TEST(tr2_fill_row_read_behind) {
   return verdict("tr2_fill_row_read_behind", [&](std::string& note) {
     Bench b(ctx, hang_watchdog());
@@ -171,7 +170,7 @@ CHT_TEST(tr2_fill_row_read_behind) {
     const Geometry& g = b.m.geometry();
 
     const int latency = 24;
-    const int rounds = scaled(ctx, 240);
+    const int rounds = std::max(120, scaled(ctx, 240));
     int same_row = 0, banks = 0;
     uint64_t requests = warm.size();
     for (int round = 0; round < rounds; round++) {
@@ -234,9 +233,7 @@ CHT_TEST(tr2_fill_row_read_behind) {
   });
 }
 
-// A stream of single-beat hits to one line writes that line's row every cycle, while misses to
-// lines that have the row among their candidates fill. Each FILL must write its tag row within
-// FILL_BOUND cycles of its target's first R beat.
+// FILLs of lines that have a candidate row which a one-line hit stream writes nearly every cycle
 CHT_TEST(tr2_fill_hit_stream) {
   return verdict("tr2_fill_hit_stream", [&](std::string& note) {
     Bench b(ctx, hang_watchdog());
@@ -354,12 +351,14 @@ CHT_TEST(tr2_fill_hit_stream) {
     h.drain();
     if (responses.seen != requests)
       h.fail(fmt("%llu responses for %llu requests", (unsigned long long)responses.seen, (unsigned long long)requests));
-    if (stream_rate < 0.75) h.fail(fmt("the hit stream issued in %.2f of the cycles, too few to keep its row busy", stream_rate));
+    if (stream_rate < 0.75)
+      h.fail(fmt("the hit stream issued in %.2f of the cycles, too few to keep its row busy", stream_rate));
     printf("tr2_fill_hit_stream fills=%d measured=%d worst_wait=%d bound=%d late=%d never=%d stream_rate=%.3f "
            "row=%d/%d: %s\n",
-           fills, measured, worst, FILL_BOUND, late, never, stream_rate, hot_bank, hot_set, h.errors() ? "FAIL" : "PASS");
-    note = fmt("%d FILLs beside a hit stream issuing in %.2f of the cycles, worst %d cycles after the first beat (bound "
-               "%d)",
+           fills, measured, worst, FILL_BOUND, late, never, stream_rate, hot_bank, hot_set,
+           h.errors() ? "FAIL" : "PASS");
+    note = fmt("%d FILLs beside a hit stream issuing in %.2f of the cycles, worst %d cycles after the first beat, "
+               "bound %d",
                measured, stream_rate, worst, FILL_BOUND);
     return b.finish();
   });
