@@ -152,8 +152,8 @@ CHT_TEST(tr1_slot_reservation) {
   });
 }
 
-// two misses to lines with shared candidate rows fill back to back, and reads of both lines follow
-// at swept offsets
+// misses to four lines with shared candidate rows fill together, so their FILLs queue and issue back
+// to back, and reads of every line follow the last fill at swept offsets
 CHT_TEST(tr2_fill_row_read_behind) {
   return verdict("tr2_fill_row_read_behind", [&](std::string& note) {
     Bench b(ctx, hang_watchdog());
@@ -170,65 +170,87 @@ CHT_TEST(tr2_fill_row_read_behind) {
     const Geometry& g = b.m.geometry();
 
     const int latency = 24;
+    const size_t lines = 4;
     const int rounds = std::max(120, scaled(ctx, 240));
     int same_row = 0, banks = 0;
     uint64_t requests = warm.size();
     for (int round = 0; round < rounds; round++) {
-      const int skew = round % 7 - 3;
-      const int offset = (round / 7) % 24;
-      LineGroup group = line_group(fresh_line(h, used), salts, g, 1, 2);
-      if (group.lines.size() < 2 || !group_consistent(group, salts, g)) {
-        h.fail("no two lines share the candidate sets");
+      const int offset = round % 24;
+      LineGroup group = line_group(fresh_line(h, used), salts, g, 2, lines);
+      if (group.lines.size() < lines || !group_consistent(group, salts, g)) {
+        h.fail(fmt("fewer than %zu lines share the candidate sets", lines));
         break;
       }
       banks = group.banks;
-      const uint64_t first = group.lines[0], second = group.lines[1];
-      used.insert(second);
-      h.dram.set_read_latency(first, latency + 3);
-      h.dram.set_read_latency(second, latency + 3 + skew);
 
-      partial_line_write(b, *rq[0], first, 0, 0, nullptr);
-      if (round % 2)
-        partial_line_write(b, *rq[1], second, 16, 1, nullptr);
-      else
-        rq[1]->read_line(second, 16, 1);
-      if (!h.run_until([&] { return fills.done.count(first) && fills.done.count(second); }, 2000)) {
-        h.fail(fmt("round %d: the fills of lines %011llx and %011llx did not return", round,
-                   (unsigned long long)first, (unsigned long long)second));
+      // even lines dirty from partial writes, odd lines read, fills within a few cycles of each other
+      for (size_t i = 0; i < lines; i++) {
+        const uint64_t line = group.lines[i];
+        used.insert(line);
+        h.dram.set_read_latency(line, latency + int(h.rand_range(0, 4)));
+        Requester& r = *rq[i % 2];
+        const uint8_t id = uint8_t(16 * (i % 2) + i / 2);
+        if (i % 2 == 0)
+          partial_line_write(b, r, line, id, r.domain(), nullptr);
+        else
+          r.read_line(line, id, r.domain());
+      }
+      // in every other round, hits of other lines around the fills keep FILL offers waiting behind NEW
+      // ops, and the FILLs then leave back to back more often
+      if (round % 2) {
+        for (int k = 0; k < 2 * latency; k++)
+          rq[2]->issue_read((warm[size_t(k) % warm.size()] << 6) + uint64_t(32 * (k & 1)), uint8_t(40 + k % 4), 2, 0,
+                            5);
+        requests += uint64_t(2 * latency);
+      }
+      auto all_filled = [&] {
+        for (uint64_t line : group.lines)
+          if (!fills.done.count(line)) return false;
+        return true;
+      };
+      if (!h.run_until(all_filled, 2000)) {
+        h.fail(fmt("round %d: the fills of the group of line %011llx did not return", round,
+                   (unsigned long long)group.lines[0]));
         break;
       }
-      const uint64_t last_fill = std::max(fills.done[first], fills.done[second]);
+      uint64_t last_fill = 0;
+      for (uint64_t line : group.lines) last_fill = std::max(last_fill, fills.done[line]);
       if (h.cycle() < last_fill + uint64_t(offset)) h.tick(int(last_fill + uint64_t(offset) - h.cycle()));
-      rq[2]->read_line(first, 32, 2);
-      rq[2]->issue_read((second << 6) + 32, 33, 2, 0, 5);
-      requests += 4;
+      for (size_t i = 0; i < lines; i++) {
+        if (i % 2)
+          rq[2]->issue_read((group.lines[i] << 6) + 32, uint8_t(32 + i), 2, 0, 5);
+        else
+          rq[2]->read_line(group.lines[i], uint8_t(32 + i), 2);
+      }
+      requests += 2 * lines;
       if (!h.run_until([&] { return all_idle(rq); }, 5000)) {
         h.fail(fmt("round %d: requests still outstanding 5000 cycles after the fills", round));
         break;
       }
 
-      int bank_a, set_a, way_a, bank_b, set_b, way_b;
-      const bool have_a = b.m.locate(first, bank_a, set_a, way_a);
-      const bool have_b = b.m.locate(second, bank_b, set_b, way_b);
-      if (!have_a || !have_b) {
-        h.fail(fmt("round %d: line %011llx %s and line %011llx %s after their FILLs, with free ways in every "
-                   "candidate row",
-                   round, (unsigned long long)first, have_a ? "cached" : "not cached", (unsigned long long)second,
-                   have_b ? "cached" : "not cached"));
-        break;
+      // every line cached, and lines that share a row in different ways
+      std::map<std::pair<int, int>, std::set<int>> ways_in_row;
+      for (uint64_t line : group.lines) {
+        int bank, set, way;
+        if (!b.m.locate(line, bank, set, way)) {
+          h.fail(fmt("round %d: line %011llx not cached after its FILL, with free ways in every candidate row", round,
+                     (unsigned long long)line));
+          continue;
+        }
+        auto& row = ways_in_row[{bank, set}];
+        if (!row.empty()) same_row++;
+        if (!row.insert(way).second) h.fail(fmt("round %d: two lines in way %d of one row", round, way));
       }
-      if (bank_a == bank_b && set_a == set_b) {
-        same_row++;
-        if (way_a == way_b) h.fail(fmt("round %d: both lines in way %d of one row", round, way_a));
-      }
+      if (h.errors()) break;
     }
     h.drain();
     if (responses.seen != requests)
       h.fail(fmt("%llu responses for %llu requests", (unsigned long long)responses.seen, (unsigned long long)requests));
-    if (same_row == 0) h.fail("no round placed both lines in one row, so the case was not exercised");
-    printf("tr2_fill_row_read_behind rounds=%d same_row=%d shared_banks=%d\n", rounds, same_row, banks);
-    note = fmt("%d rounds, %d with both FILLs in one row, lines sharing %d banks, %llu reads checked", rounds, same_row,
-               banks, (unsigned long long)b.m.reads_checked());
+    if (same_row == 0) h.fail("no round placed two lines in one row, so the case was not exercised");
+    printf("tr2_fill_row_read_behind rounds=%d lines_sharing_a_row=%d shared_banks=%d\n", rounds, same_row, banks);
+    note = fmt("%d rounds, %d lines installed in a row another line of the round took, lines sharing %d banks, %llu "
+               "reads checked",
+               rounds, same_row, banks, (unsigned long long)b.m.reads_checked());
     return b.finish();
   });
 }
