@@ -270,7 +270,10 @@ void Dram::pre_edge() {
       rd.err_resp = h_.urand() < 0.5 ? RESP_SLVERR : RESP_DECERR;
       rd.err_beat = int(h_.rand_range(0, 1));
     }
-    if (rd.err_resp != RESP_OKAY) stats_.read_errors++;
+    if (rd.err_resp != RESP_OKAY) {
+      stats_.read_errors++;
+      stats_.read_error_kinds[rd.err_resp == RESP_DECERR][rd.err_beat & 1]++;
+    }
     stats_.reads++;
     reads_.push_back(rd);
   }
@@ -290,10 +293,12 @@ void Dram::pre_edge() {
       wr.resp = RESP_SLVERR;
     }
     for (auto* o : h_.observers_) o->on_dn_write(wr.id, wr.line, wr.data, wr.strb_ok != 0);
-    if (wr.resp == RESP_OKAY)
+    if (wr.resp == RESP_OKAY) {
       mem_[wr.line] = wr.data;
-    else
+    } else {
       stats_.write_errors++;
+      stats_.write_error_kinds[wr.resp == RESP_DECERR]++;
+    }
     stats_.writes++;
     wr.ready = true;
     wr.due = now + due_after(true, wr.id, wr.line);
@@ -1006,10 +1011,12 @@ void Harness::sample_ports(bool rst_n) {
   p.s_arready = t->o_s_arready;
   p.s_arid = t->i_s_arid;
   p.s_arlen = t->i_s_arlen;
+  p.s_aruser = t->i_s_aruser;
   p.s_awvalid = t->i_s_awvalid;
   p.s_awready = t->o_s_awready;
   p.s_awid = t->i_s_awid;
   p.s_awlen = t->i_s_awlen;
+  p.s_awuser = t->i_s_awuser;
   p.s_wvalid = t->i_s_wvalid;
   p.s_wready = t->o_s_wready;
   p.s_rvalid = t->o_s_rvalid;

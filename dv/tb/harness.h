@@ -173,6 +173,8 @@ struct DramKnobs {
 
 struct DramStats {
   uint64_t reads = 0, writes = 0, read_errors = 0, write_errors = 0;
+  // errors by kind: [DECERR][erroneous beat] for reads, [DECERR] for writes
+  uint64_t read_error_kinds[2][2] = {}, write_error_kinds[2] = {};
 };
 
 class Dram {
@@ -414,6 +416,8 @@ class Harness {
   bool s_arready() const;
   bool s_awready() const;
   bool s_wready() const;
+  // every port of the cycle just taken, sampled before its rising edge
+  const PortSample& last_sample() const { return port_sample_; }
 
   // observers and per-cycle hooks
   void add_observer(Observer* o) { observers_.push_back(o); }

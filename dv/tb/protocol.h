@@ -15,9 +15,9 @@ struct PortSample {
 
   // upstream requests (inputs of the block)
   bool s_arvalid = false, s_arready = false;
-  uint8_t s_arid = 0, s_arlen = 0;
+  uint8_t s_arid = 0, s_arlen = 0, s_aruser = 0;
   bool s_awvalid = false, s_awready = false;
-  uint8_t s_awid = 0, s_awlen = 0;
+  uint8_t s_awid = 0, s_awlen = 0, s_awuser = 0;
   bool s_wvalid = false, s_wready = false;
 
   // upstream responses
