@@ -180,3 +180,23 @@ Protocol models
      - A request merges into an entry in the cycle its FILL issues and is never answered.
      - The FILL request is withheld while the compare stage holds an op to the entry's line.
      - ``murphi_fillq_merge_full``, ``murphi_fillq_merge_partial``, ``make model`` (as-written variant)
+
+Test expectations
+-----------------
+
+A test whose expectation the specification contradicts is changed to follow the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 28 28 20
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - TE-1
+     - test expectation
+     - ``order_wrr_three_domains`` expected three reading domains at weights 4:2:1 to complete 4:2:1. Their masters share one AR channel and keep more reads outstanding than an ingress queue holds, so a full queue stalls the channel for every domain, the reads are accepted 1:1:1 and they complete 1:1:1.
+     - The interface (Flow control) states that such domains follow the channel's order rather than their weights. The test keeps its traffic and expects completions within 10% of 1:1:1, no domain waiting more than 100 cycles for an admission while its queue holds a request, and AR stalls only while the head request's queue is full. The weighted split is measured with masters that keep every queue ready.
+     - ``order_wrr_three_domains``, ``wrr_three_domains``, ``dom_wrr_weights``

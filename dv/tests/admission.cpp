@@ -18,6 +18,10 @@ namespace {
 // the interface's order table and error allowance
 constexpr int ORDER_IDS = 4;
 constexpr int ERR_ALLOWANCE = 2;
+constexpr int INGRESS_DEPTH = 4;
+// A domain with a request queued is admitted within a few rounds of 4 + 2 + 1 admissions. This bound
+// is the test's own, because the interface gives none for masters that are not always ready.
+constexpr uint64_t STARVE_CYCLES = 100;
 
 void write_reg(Harness& h, uint32_t addr, uint32_t value, const char* what) {
   if (h.apb_write(addr, value)) h.fail(fmt("%s write of %u refused", what, value));
@@ -46,7 +50,9 @@ struct MemoryAnswers : Observer {
 
 }  // namespace
 
-// three reading domains at weights 4:2:1, each kept backlogged with read hits
+// Three reading domains at weights 4:2:1 behind one AR channel, each master keeping more reads
+// outstanding than its ingress queue holds. A full queue stalls the channel for every domain, so
+// admissions follow the channel's 1:1:1 order and the weights cannot act.
 CHT_TEST(order_wrr_three_domains) {
   return verdict("order_wrr_three_domains", [&](std::string& note) {
     Bench b(ctx);
@@ -72,6 +78,48 @@ CHT_TEST(order_wrr_three_domains) {
       }
     h.drain();
 
+    // ingress queue contents from the port's acceptances and the pipeline's issues
+    struct Accepts : Observer {
+      std::vector<int64_t> count = std::vector<int64_t>(3, 0);
+      void on_up_accept(const Txn& t) override {
+        if (!t.write && t.domain < 3) count[t.domain]++;
+      }
+    } accepts;
+    h.add_observer(&accepts);
+    std::vector<int64_t> admitted(D, 0);
+    h.on_issue([&](const IssueEvent& e, const Txn*) {
+      if (!e.is_write && !e.is_error && e.domain < D) admitted[e.domain]++;
+    });
+
+    // queue depths at the start of each cycle, the channel's stalls, and each domain's longest wait
+    // for an admission while its queue held a request
+    std::vector<int64_t> depth(D, 0), last_admitted(D, 0);
+    std::vector<uint64_t> waiting(D, 0), longest_wait(D, 0), stall_at(D, 0);
+    uint64_t stalls = 0, bad_stalls = 0, first_bad = 0;
+    int bad_depth = 0, bad_domain = 0;
+    h.add_hook([&] {
+      const PortSample& s = h.last_sample();
+      if (s.rst_n && s.s_arvalid && !s.s_arready) {
+        stalls++;
+        int d = s.s_aruser;
+        if (d < D) stall_at[size_t(d)]++;
+        if (d >= D || depth[size_t(d)] < INGRESS_DEPTH) {
+          if (!bad_stalls++) {
+            first_bad = h.cycle() - 1;
+            bad_domain = d;
+            bad_depth = d < D ? int(depth[size_t(d)]) : -1;
+          }
+        }
+      }
+      for (int d = 0; d < D; d++) {
+        bool moved = admitted[size_t(d)] != last_admitted[size_t(d)];
+        waiting[size_t(d)] = depth[size_t(d)] > 0 && !moved ? waiting[size_t(d)] + 1 : 0;
+        longest_wait[size_t(d)] = std::max(longest_wait[size_t(d)], waiting[size_t(d)]);
+        last_admitted[size_t(d)] = admitted[size_t(d)];
+        depth[size_t(d)] = accepts.count[size_t(d)] - admitted[size_t(d)];
+      }
+    });
+
     std::vector<uint64_t> done(D, 0), next(D, 0);
     for (int d = 0; d < D; d++) r[size_t(d)]->set_callback([&done, d](const Txn&) { done[size_t(d)]++; });
     auto feed = [&] {
@@ -91,6 +139,7 @@ CHT_TEST(order_wrr_three_domains) {
     }
     const int window = 4000;
     std::vector<uint64_t> start = done;
+    std::fill(longest_wait.begin(), longest_wait.end(), 0);
     int starved = 0;
     for (int i = 0; i < window; i++) {
       feed();
@@ -98,23 +147,37 @@ CHT_TEST(order_wrr_three_domains) {
       for (int d = 0; d < D; d++)
         if (r[size_t(d)]->queued() == 0) starved++;
     }
-    if (starved) h.fail(fmt("weights 4:2:1: a master ran out of queued requests in %d cycles", starved));
-    double n[D];
-    for (int d = 0; d < D; d++) n[d] = double(done[size_t(d)] - start[size_t(d)]);
-    std::string results;
-    for (int d = 0; d < D - 1; d++) {
-      double target = double(weights[d]) / double(weights[D - 1]);
-      double ratio = n[D - 1] > 0 ? n[d] / n[D - 1] : 1e9;
-      results += fmt(" domain %d against domain %d %.3f (expected %.0f)", d, D - 1, ratio, target);
-      if (n[D - 1] <= 0 || std::abs(ratio / target - 1.0) > 0.10)
-        h.fail(fmt("weights 4:2:1: completions %.0f, %.0f and %.0f in %d cycles, domain %d against domain %d %.3f, "
-                   "expected %.3f +-10%%",
-                   n[0], n[1], n[2], window, d, D - 1, ratio, target));
+    if (starved) h.fail(fmt("a master ran out of queued requests in %d cycles", starved));
+    std::vector<uint64_t> wait = longest_wait;
+
+    // the channel's order: a third of the completions each
+    double n[D], total = 0;
+    for (int d = 0; d < D; d++) total += n[d] = double(done[size_t(d)] - start[size_t(d)]);
+    std::string split;
+    for (int d = 0; d < D; d++) {
+      double share = total > 0 ? n[d] / total : 0.0;
+      split += fmt("%s%.0f", d ? ":" : "", n[d]);
+      if (std::abs(share * D - 1.0) > 0.10)
+        h.fail(fmt("domain %d (weight %u) completed %.0f of %.0f reads in %d cycles, share %.3f, the channel's order "
+                   "gives %.3f within 10%%",
+                   d, weights[d], n[d], total, window, share, 1.0 / D));
     }
-    fprintf(stderr, "weights 4:2:1: %.0f, %.0f and %.0f completions in %d cycles\n", n[0], n[1], n[2], window);
+    for (int d = 0; d < D; d++)
+      if (wait[size_t(d)] > STARVE_CYCLES)
+        h.fail(fmt("domain %d waited %llu cycles for an admission with a request in its queue", d,
+                   (unsigned long long)wait[size_t(d)]));
+    fprintf(stderr, "completions %s in %d cycles, longest waits %llu, %llu and %llu cycles\n", split.c_str(), window,
+            (unsigned long long)wait[0], (unsigned long long)wait[1], (unsigned long long)wait[2]);
     for (int d = 0; d < D; d++) r[size_t(d)]->set_callback(nullptr);
     h.drain();
-    note = fmt("%.0f:%.0f:%.0f single-beat read hits in %d cycles;%s", n[0], n[1], n[2], window, results.c_str());
+    if (bad_stalls)
+      h.fail(fmt("AR stalled in %llu cycles with the head's queue not full, first in cycle %llu (domain %d, %d queued)",
+                 (unsigned long long)bad_stalls, (unsigned long long)first_bad, bad_domain, bad_depth));
+    note = fmt("weights 4:2:1, %s single-beat read hits in %d cycles; AR stalled %llu cycles (heads of domains "
+               "%llu:%llu:%llu), every one on a full queue; longest wait for admission %llu:%llu:%llu cycles",
+               split.c_str(), window, (unsigned long long)stalls, (unsigned long long)stall_at[0],
+               (unsigned long long)stall_at[1], (unsigned long long)stall_at[2], (unsigned long long)wait[0],
+               (unsigned long long)wait[1], (unsigned long long)wait[2]);
     return b.finish();
   });
 }
