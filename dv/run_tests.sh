@@ -18,7 +18,7 @@ tests="$*"
 if [ -z "$tests" ]; then
   tests="smoke apb_regs model_selfcheck illegal exclusive rd_error wb_error reset_first_cycle reset_short reset_mid_traffic
     reset_mshrs_busy same_id_domains id_order same_line_domains dirty_in_wb evict_full_write nonalloc_write_read
-    race race_evict disjoint_masks trng_zero random_hot random_stress random_errors random_config random_rekey random"
+    race race_evict disjoint_masks trng_zero random_hot random_stress random_errors random_errors_second_seed random_config random_rekey random"
 fi
 case $config in
   default) scale=${SCALE:-1} ;;

@@ -1,10 +1,9 @@
+#include "test_util.h"
 #include "traffic.h"
 
 using namespace cht;
 
 namespace {
-
-int scaled(const TestContext& ctx, int n) { return std::max(1, int(n * ctx.scale)); }
 
 // requester i drives domain i with IDs 16*i .. 16*i+15
 void add_requesters(Harness& h, int n, int max_out) {
@@ -334,8 +333,10 @@ CHT_TEST(random_stress) {
   return b.finish();
 }
 
-// memory answers some fills and writebacks with errors under traffic
-CHT_TEST(random_errors) {
+// Memory answers fills and writebacks with errors under random traffic. One error of every kind is
+// placed on a line of its own outside the traffic's pool, issued at a random point of the run, and
+// further errors are drawn at random.
+static int random_errors_run(const TestContext& ctx) {
   Bench b(ctx);
   Harness& h = b.h;
   add_requesters(h, 4, 8);
@@ -349,12 +350,96 @@ CHT_TEST(random_errors) {
   k.pool_lines = 3000;
   k.hot_lines = 32;
   Traffic t(b, k);
-  t.run();
+
+  // fills failing with SLVERR and DECERR on either beat, and writes of domain 3, which has no ways,
+  // going to memory into SLVERR and DECERR
+  struct Placed {
+    int issue_at;
+    uint64_t line;
+    bool write;
+    uint8_t resp;
+    int beat;
+  };
+  std::vector<Placed> placed;
+  const uint64_t placed_base = k.pool_base + k.pool_span + 0x1000;
+  for (int kind = 0; kind < 6; kind++) {
+    Placed p;
+    p.issue_at = int(h.rand_range(0, uint64_t(k.total) - 1));
+    p.line = placed_base + uint64_t(kind) * 0x100 + h.rand_range(0, 0xFF);
+    p.write = kind >= 4;
+    p.resp = kind & 1 ? RESP_DECERR : RESP_SLVERR;
+    p.beat = kind >> 1 & 1;
+    placed.push_back(p);
+  }
+  int placed_issued = 0, placed_done = 0;
+  auto issue_placed = [&](const Placed& p) {
+    placed_issued++;
+    if (p.write) {
+      h.dram.inject_write_error(p.line, p.resp);
+      Requester& r = h.requester(3);
+      r.write_line(p.line, uint8_t(h.rand_range(r.id_lo(), r.id_hi())), 3, b.random_line(),
+                   [&](const Txn&) { placed_done++; });
+      return;
+    }
+    h.dram.inject_read_error(p.line, p.resp, p.beat);
+    Requester& r = h.requester(int(h.rand_range(0, 2)));
+    r.read_line(p.line, uint8_t(h.rand_range(r.id_lo(), r.id_hi())), r.domain(), [&, p](const Txn& x) {
+      placed_done++;
+      for (size_t i = 0; i < x.resp.size(); i++)
+        if (x.resp[i] != RESP_SLVERR)
+          h.fail(fmt("read of line %011llx whose fill failed with %s on beat %d: RRESP %u on beat %zu, expected SLVERR",
+                     (unsigned long long)p.line, p.resp == RESP_DECERR ? "DECERR" : "SLVERR", p.beat, x.resp[i], i));
+    });
+  };
+
+  uint64_t limit = h.cycle() + 20'000'000;
+  while (!(t.issued() >= k.total && t.completed() >= t.issued() && placed_done == placed_issued)) {
+    for (auto& p : placed)
+      if (p.issue_at >= 0 && p.issue_at <= t.issued()) {
+        issue_placed(p);
+        p.issue_at = -1;
+      }
+    t.step();
+    h.tick();
+    if (h.cycle() > limit) {
+      h.fail("random_errors: traffic did not finish");
+      break;
+    }
+  }
   h.dram.knobs.read_error_prob = 0;
   h.dram.knobs.write_error_prob = 0;
-  if (h.dram.stats().read_errors == 0 || h.dram.stats().write_errors == 0) h.fail("random_errors: no error was injected");
-  if ((h.apb_rd(reg::IRQ_STATUS) & 2) == 0 && h.dram.stats().write_errors) h.fail("WB_ERROR clear after failed writebacks");
-  fprintf(stderr, "random_errors: %llu fill errors, %llu writeback errors\n",
-          (unsigned long long)h.dram.stats().read_errors, (unsigned long long)h.dram.stats().write_errors);
+  h.drain();
+
+  const DramStats& st = h.dram.stats();
+  const char* resp_name[2] = {"SLVERR", "DECERR"};
+  for (int decerr = 0; decerr < 2; decerr++) {
+    for (int beat = 0; beat < 2; beat++)
+      if (st.read_error_kinds[decerr][beat] == 0)
+        h.fail(fmt("random_errors: no fill answered %s on beat %d", resp_name[decerr], beat));
+    if (st.write_error_kinds[decerr] == 0) h.fail(fmt("random_errors: no writeback answered %s", resp_name[decerr]));
+  }
+  if ((h.apb_rd(reg::IRQ_STATUS) & 2) == 0) h.fail("WB_ERROR clear after failed writebacks");
+  uint64_t captured =
+      uint64_t(h.apb_rd(reg::WB_ERR_ADDR_LO)) | (uint64_t(h.apb_rd(reg::WB_ERR_ADDR_HI) & 0xFFFF) << 32);
+  if (!b.m.wb_error_seen() || captured != b.m.wb_error_addr())
+    h.fail(fmt("WB_ERR_ADDR %012llx, the first failed writeback was %012llx", (unsigned long long)captured,
+               (unsigned long long)b.m.wb_error_addr()));
+  fprintf(stderr,
+          "random_errors: seed %llu, %llu fill errors (SLVERR beat 0/1 %llu/%llu, DECERR %llu/%llu), %llu writeback "
+          "errors (SLVERR %llu, DECERR %llu)\n",
+          (unsigned long long)ctx.seed, (unsigned long long)st.read_errors,
+          (unsigned long long)st.read_error_kinds[0][0], (unsigned long long)st.read_error_kinds[0][1],
+          (unsigned long long)st.read_error_kinds[1][0], (unsigned long long)st.read_error_kinds[1][1],
+          (unsigned long long)st.write_errors, (unsigned long long)st.write_error_kinds[0],
+          (unsigned long long)st.write_error_kinds[1]);
   return b.finish();
+}
+
+CHT_TEST(random_errors) { return random_errors_run(ctx); }
+
+// the same test at a second seed, so that every build runs two
+CHT_TEST(random_errors_second_seed) {
+  TestContext other = ctx;
+  other.seed = ctx.seed + 1000;
+  return random_errors_run(other);
 }
