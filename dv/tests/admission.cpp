@@ -15,7 +15,7 @@ using namespace cht;
 
 namespace {
 
-// the interface's order table and error allowance
+// the interface's order table, error allowance and ingress queue depth
 constexpr int ORDER_IDS = 4;
 constexpr int ERR_ALLOWANCE = 2;
 constexpr int INGRESS_DEPTH = 4;
@@ -95,6 +95,7 @@ CHT_TEST(order_wrr_three_domains) {
     // for an admission while its queue held a request
     std::vector<int64_t> depth(D, 0), last_admitted(D, 0);
     std::vector<uint64_t> waiting(D, 0), longest_wait(D, 0), stall_at(D, 0);
+    int64_t most_queued = 0;
     uint64_t stalls = 0, bad_stalls = 0, first_bad = 0;
     int bad_depth = 0, bad_domain = 0;
     h.add_hook([&] {
@@ -117,6 +118,7 @@ CHT_TEST(order_wrr_three_domains) {
         longest_wait[size_t(d)] = std::max(longest_wait[size_t(d)], waiting[size_t(d)]);
         last_admitted[size_t(d)] = admitted[size_t(d)];
         depth[size_t(d)] = accepts.count[size_t(d)] - admitted[size_t(d)];
+        most_queued = std::max(most_queued, depth[size_t(d)]);
       }
     });
 
@@ -170,6 +172,9 @@ CHT_TEST(order_wrr_three_domains) {
             (unsigned long long)wait[0], (unsigned long long)wait[1], (unsigned long long)wait[2]);
     for (int d = 0; d < D; d++) r[size_t(d)]->set_callback(nullptr);
     h.drain();
+    if (most_queued > INGRESS_DEPTH)
+      h.fail(fmt("%lld reads of one domain accepted and not yet issued, its queue holds %d", (long long)most_queued,
+                 INGRESS_DEPTH));
     if (bad_stalls)
       h.fail(fmt("AR stalled in %llu cycles with the head's queue not full, first in cycle %llu (domain %d, %d queued)",
                  (unsigned long long)bad_stalls, (unsigned long long)first_bad, bad_domain, bad_depth));
