@@ -17,6 +17,7 @@ layout() {
 
   # lay out a copy, so that edits made during the run do not reach it
   cp -r rtl syn "$work/source/"
+  cp build/pnr/unit_ports.tcl "$work/source/syn/pnr/unit_ports.tcl"
   {
     git rev-parse --short HEAD
     for folder in rtl syn; do
@@ -34,6 +35,8 @@ layout() {
 }
 
 mkdir -p build/pnr
+python3 syn/pnr/unit_ports.py build/pnr/unit_ports.tcl
+
 for unit in $units; do
   while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
     wait -n || true

@@ -15,13 +15,16 @@ work=$(realpath -m "${2:-$root/build/unit/$unit}")
 rm -rf "$work"
 mkdir -p "$work"
 
+python3 syn/pnr/unit_ports.py "$work/unit_ports.tcl"
+export CHT_UNIT_PORTS=$work/unit_ports.tcl
+
 make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$work" \
   CHT_ROOT="$root" CHT_UNIT="$unit" NUM_CORES="${NUM_CORES:-2}" synth > "$work/synth.log" 2>&1 ||
   { tail -20 "$work/synth.log"; echo "synthesis failed for $unit" >&2; exit 1; }
 netlist=$work/results/asap7/$unit/base/1_2_yosys.v
 [ -f "$netlist" ] || { echo "no netlist for $unit" >&2; exit 1; }
 
-CHT_NETLIST=$netlist CHT_UNIT=$unit CHT_REPORT=$work/unit.rpt \
+CHT_ROOT=$root CHT_NETLIST=$netlist CHT_UNIT=$unit CHT_REPORT=$work/unit.rpt \
   openroad -no_init -exit syn/unit_sta.tcl > "$work/sta.log" 2>&1 ||
   { tail -20 "$work/sta.log"; echo "timing failed for $unit" >&2; exit 1; }
 

@@ -31,3 +31,22 @@ foreach corner $::env(CORNERS) {
   report_checks -scenes $corner -path_delay max -group_path_count 20 -format summary >> $paths
   report_checks -scenes $corner -path_delay min -group_path_count 20 -format summary >> $paths
 }
+
+# Clock tree insertion delay per corner, to compare with the latency that unit.sdc gives the
+# ports. It is a record only, so a failure to report is written to the file and not raised.
+close [open $::env(REPORTS_DIR)/6_clock_latency.rpt w]
+foreach corner $::env(CORNERS) {
+  set latency [open $::env(REPORTS_DIR)/6_clock_latency.rpt a]
+  puts $latency "corner $corner"
+  close $latency
+  if {[catch {
+    sta::redirect_file_append_begin $::env(REPORTS_DIR)/6_clock_latency.rpt
+    report_clock_latency -scenes $corner
+    sta::redirect_file_end
+  } message]} {
+    catch {sta::redirect_file_end}
+    set latency [open $::env(REPORTS_DIR)/6_clock_latency.rpt a]
+    puts $latency "not reported: $message"
+    close $latency
+  }
+}
