@@ -801,15 +801,60 @@ signed off after extraction at the slow (WC) and the fast (BC) corner.
 
 A unit's ports either are ports of the slice or face another unit. The ports of the slice carry the same delays as in
 synthesis. The other ports carry a budget, because the unit on the far side is not in the layout. A path between two
-units is given half the period on each side, the wire between them included. For hold, every unit must keep its outputs
-stable for 50 ps after the clock edge and may rely on its inputs for as long.
+units is given one period, split at the boundary by what drives and what receives the port. A register or RAM that
+launches a port straight, or captures it straight, needs only its clock-to-output or setup time and the wire, and is
+given a fifth of the period. The logic on the other side then has the rest. Logic on both sides splits the period in
+half. A path that runs on through a third unit's logic, such as a grant of the op arbiter in ``cht_tag_pipe`` formed from
+requests of other units in the same cycle, is given one period for the whole path, split evenly between the units it
+crosses after the fifth of any register at its ends. The budgets of the two sides of a boundary therefore add up to
+exactly one period, and ``make synth`` still times every such path whole.
 
-============================== ================= ================= ================= ==================
-Ports                          Input, maximum    Input, minimum    Output, maximum   Output, minimum
-============================== ================= ================= ================= ==================
-slice (AXI4, APB3, TRNG, IRQ)  625 ps            104 ps            625 ps            104 ps
-between units                  1,041 ps          50 ps             1,041 ps          -50 ps
-============================== ================= ================= ================= ==================
+``syn/pnr/unit_ports.py`` sorts the ports into these classes. It reads the 256 KiB slice with the units kept as modules,
+maps it to single-bit cells, and follows every port bit between units to its driver and its sinks. An output bit is
+launched by a register when a flip-flop output or a macro drives it, and an input bit is captured by a register when
+it reaches only flip-flop data, enable and reset pins and macro inputs. The tool writes ``syn/pnr/unit_ports.tcl``,
+which ``syn/pnr/unit.sdc`` reads, and ``make pnr`` and ``make unit-check`` run it again on the sources they use.
+
+========= ========================================== ========== ========== ========== ==========
+Class     Ports                                      Input,     Output,    Input,     Output,
+                                                     maximum    maximum    minimum    minimum
+========= ========================================== ========== ========== ========== ==========
+slice     AXI4, APB3, TRNG and IRQ                   625 ps     625 ps     104 ps     104 ps
+register  launched or captured straight by a         417 ps     417 ps     50 ps      -50 ps
+          register or RAM of the neighbouring unit
+rest      launched or captured straight by a         1,666 ps   1,666 ps   50 ps      -50 ps
+          register or RAM of this unit, with logic
+          in the neighbouring unit
+shared    logic on both sides                        1,042 ps   1,042 ps   50 ps      -50 ps
+chain     op arbiter grants and the requests they    694 or     694 or     50 ps      -50 ps
+          are formed from                            1,389 ps   1,389 ps
+========= ========================================== ========== ========== ========== ==========
+
+A chain port of ``cht_tag_pipe`` sits at a third of the period on its inputs (1,389 ps left to the arbiter and the
+receiving unit) and at two thirds on its grants (694 ps output delay). The other units see the mirror image. For hold,
+every unit must keep its outputs stable for 50 ps after the clock edge and may rely on its inputs for as long.
+
+Every unit of the slice hangs on one balanced clock tree, so the neighbouring units launch and capture at the insertion
+delay that the unit's own tree reaches, not at the clock pin. The port delays are therefore taken against a virtual
+clock with that latency, and the unit's clock carries the same latency until clock tree synthesis replaces it with the
+propagated one. The values are the insertion delays at the slow corner that clock tree synthesis is expected to reach
+for each unit's sinks and area, and each layout records the latency its tree reached in ``6_clock_latency.rpt``.
+
+============== ================
+Unit           Clock latency
+============== ================
+cht_up_port    250 ps
+cht_tag_pipe   250 ps
+cht_mshr       250 ps
+cht_data_path  350 ps
+cht_salt_mgr   150 ps
+cht_apb_regs   150 ps
+============== ================
+
+The macros of ``cht_data_path`` are placed by hand (``syn/pnr/data_path_macros.tcl``) on a 426 by 410 um die. The 32
+data array macros stand in four pairs of columns, one pair per four tile rows of a group, four macros high and back to
+back, with their pins facing 30 um logic channels. The 24 fill and writeback buffer macros stand in back-to-back pairs
+in one row above the array. Every other unit is placed on a die sized for 40 % utilization by the macro placer.
 
 A unit passes when every net is routed, the detailed router leaves no DRC violation, and neither corner has negative
 setup or hold slack. ``syn/pnr/check_layout.py`` reads these figures from the flow's reports and fails on a violation,
