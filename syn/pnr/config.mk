@@ -20,7 +20,16 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The data path's 56 macros are placed by hand in dense columns (syn/pnr/data_path_macros.tcl) on a
+# die sized to them, so that its clock tree and macro wires stay short. The macro placer spread
+# them over a die sized by utilization, and their clock arrived about 1 ns after the inputs.
+ifeq ($(CHT_UNIT),cht_data_path)
+export DIE_AREA = 0 0 426 410
+export CORE_AREA = 5 5 421 405
+export MACRO_PLACEMENT_TCL = $(CHT_ROOT)/syn/pnr/data_path_macros.tcl
+else
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.55
 # A halo of 2 um left channels between the data path's macros that the power grid could not
 # repair (PDN-0179), so the macros keep 6 um apart.
