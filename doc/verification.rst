@@ -209,16 +209,6 @@ R beat with it. It also checks the ID, response and last flag of every B and R b
 address and ``WLAST`` of every downstream burst. The memory model answers reads in order after six cycles. Each run ends
 by printing what it compared.
 
-An unknown control output is traced to its sources with ``dv/gls/trace.sh``, which runs the xcheck test with the nets of
-the netlist's own modules dumped and then runs ``dv/gls/xtrace.py`` on the dump. The tracer follows each control output
-back from the cycle it first became unknown. It passes through a gate to its unknown inputs, through a flop to its data
-input at the edge that loaded the unknown value, and through a macro to its enable and address at the read, or to the
-data of the last write of the row read. A flop or macro output that has been unknown since reset is a source, and it is
-listed by unit and register together with whether the RTL resets it. Flops that synthesis left without a name are
-listed by their source line, and copies in generate blocks count as one. ``CHT_GLS_MASK`` names a file of sources
-(unit and register on each line) that are set to 0 when reset is released. This finds the sources that the listed
-ones hide, and it is never used by ``make gls``. The report is written to ``build/gls/trace/report.txt``.
-
 The last run was made on the netlist of this revision's 256 KiB build from ``make synth``, before ``cht_mshr`` was
 split into two files, on a machine shared with other jobs.
 
@@ -230,10 +220,10 @@ xcheck    pass   2,909 cycles, 168 R beats and 107 B responses compared, every c
 smoke     pass   2,889 cycles, 157 R beats and 113 B responses compared, no error (410 s)
 ========= ====== ===============================================================================================
 
-On the netlist of the previous revision the X check failed. The trace found unknown values reaching the registered
-decision and the MSHR entry states at cycle 2 from the decide-stage registers of the tag pipeline and the payload
-registers of the MSHR file, which are not reset, and found MSHR entry states that stayed unknown through reset because
-synthesis had re-encoded them one-hot and merged the reset into their next-state logic. The MSHR file now masks its
+On the netlist of the previous revision the X check failed. Unknown values reached the registered decision and the
+MSHR entry states at cycle 2 from the decide-stage registers of the tag pipeline and the payload registers of the MSHR
+file, which are not reset, and some MSHR entry states stayed unknown through reset because synthesis had re-encoded
+them one-hot and merged the reset into their next-state logic. The MSHR file now masks its
 input payloads with their valid bits, resets the fields its status reads, and keeps its state registers in their
 binary encoding.
 

@@ -4,8 +4,7 @@ module DFFHQx4_ASAP7_75t_R (
     input      CLK
 );
 
-  // used in place of the library model in the smoke run, which starts every flop at a random
-  // value, and in the trace run, which starts them at X like the library model
+  // used in place of the library model in the smoke run, which starts every flop at a random value
 `ifdef CHT_GLS_RANDOM_INIT
   initial Q = $urandom % 2;
 `endif

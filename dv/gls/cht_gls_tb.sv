@@ -115,14 +115,6 @@ module cht_gls_tb;
 
   always #5 clk = ~clk;
 
-`ifdef CHT_GLS_TRACE
-  // the generated include dumps the nets of the netlist's own modules, not those inside the cells
-  `include "trace_dump.svh"
-`ifdef CHT_GLS_MASK
-  `include "trace_mask.svh"
-`endif
-`endif
-
   always @(posedge clk) cycle <= cycle + 1;
 
   cht_llc u_dut (
