@@ -31,7 +31,9 @@ if {[llength $array] != 32} {
   error "32 data array macros expected, [llength $array] found"
 }
 foreach name $array {
-  if {![regexp {g_group\[(\d+)\].*g_row\[(\d+)\]\.g_col\[(\d+)\]} $name -> group row column]} {
+  # the database keeps the brackets of generate blocks escaped
+  set plain [string map {\\ {}} $name]
+  if {![regexp {g_group\[(\d+)\].*g_row\[(\d+)\]\.g_col\[(\d+)\]} $plain -> group row column]} {
     error "no group, row and column in data array macro $name"
   }
   set pair [expr {2 * $group + $row / 4}]
