@@ -275,9 +275,8 @@ Port                Rule
 
 The offered requests are registered every cycle and the op is formed behind the grant registers, so a grant drives
 its port and a few registers and no payload mux. A grant still depends on the four valids, the request directions,
-the probe flag and the credit counts of the same cycle. Each of these arrives at half the period under the unit
-budget, where the grant is due, so the grant ports miss that budget by the depth of the arbiter. Meeting it needs
-every requester to present its valid and direction a cycle ahead, which the requesters do not do yet.
+the probe flag and the credit counts of the same cycle. The layout budgets these ports as one chain through the
+requesting unit, the arbiter and the receiving unit, with a third of the period each (Layout).
 
 Bypass
 ~~~~~~
@@ -326,9 +325,8 @@ Decisions
 The compare stage forms an early decision from the corrected hit vector and the op, with every field that does not
 depend on the MSHR view (hit position, set, allocation, victim, walk and probe results). The decide stage takes it
 from a register and chooses only the kind, entry, ticket, target and wait fields of a NEW or REPLAY from the MSHR view
-(``mshr_view_t``), so ``decision_nxt`` is a shallow mux behind registers and the view. The view still passes to
-``o_dec_nxt`` within the cycle, which the unit budget (input and output at half the period) leaves no time for. A way
-hits when it is valid, its tag matches and its epoch bit equals the epoch searched. At most one way hits.
+(``mshr_view_t``), so ``decision_nxt`` is a shallow mux behind registers and the view. A way hits when it is valid,
+its tag matches and its epoch bit equals the epoch searched. At most one way hits.
 
 =============== ====================================================== =============================================
 Op              Condition                                              Decision
