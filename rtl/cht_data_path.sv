@@ -83,7 +83,6 @@ module cht_data_path
 );
 
   // data array command for the next cycle
-  dec_t                       dec_nxt;
   logic                       array_en;
   logic                       array_we;
   slot_t                      array_addr;
@@ -106,6 +105,7 @@ module cht_data_path
   logic                       wb_consume;
   logic                       wb_alloc;
   logic                       wb_restore;
+  logic                       restore_load;
   wb_idx_t                    wb_alloc_idx;
   line_addr_t                 wb_alloc_line;
   line_addr_t                 restored_line;
@@ -114,19 +114,20 @@ module cht_data_path
   wb_idx_t                    wb_widx;
   line_data_t                 wb_wdata;
 
-  // own copy of the decision
-  assign dec_nxt = dec_final(i_decide_valid, i_decide_pre, i_decide_class, i_mshr_view);
-
   // command queue and executor
   cht_dp_cmdq u_cmdq (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_issue           (i_issue),
       .o_dq_free         (o_dq_free),
-      .i_dec_nxt         (dec_nxt),
+      .i_decide_valid    (i_decide_valid),
+      .i_decide_pre      (i_decide_pre),
+      .i_decide_class    (i_decide_class),
+      .i_mshr_view       (i_mshr_view),
       .i_dec             (i_dec),
       .i_mcmd_valid      (i_mcmd_valid),
       .i_mcmd            (i_mcmd),
+      .o_restore_load    (restore_load),
       .o_wb_consume      (wb_consume),
       .o_wb_alloc        (wb_alloc),
       .o_wb_restore      (wb_restore),
@@ -207,18 +208,19 @@ module cht_data_path
       .o_fill_done_err  (o_fill_done_err)
   );
 
-  // victim address, from the unit's own copy of the decision
+  // victim address, from the early decision
   cht_dp_restore u_restore (
       .i_clk   (i_clk),
+      .i_load  (restore_load),
       .i_salt  (i_salt),
-      .i_bank  (dec_nxt.bank),
-      .i_victim(dec_nxt.victim),
-      .i_set   (dec_nxt.set),
+      .i_bank  (i_decide_pre.bank),
+      .i_victim(i_decide_pre.victim),
+      .i_set   (i_decide_pre.set),
       .o_line  (restored_line)
   );
 
   always_ff @(posedge i_clk) begin
-    dec_line_r <= dec_nxt.req.line;
+    dec_line_r <= i_decide_pre.req.line;
   end
 
   assign wb_alloc_line  = wb_restore ? restored_line : dec_line_r;

@@ -14,14 +14,19 @@ module cht_dp_cmdq
 
     // commands
     /* verilator lint_off UNUSEDSIGNAL */
-    // tag and order fields are for other units, and the decision register is only checked
-    input dec_t  i_dec_nxt,
-    input dec_t  i_dec,
-    input logic  i_mcmd_valid,
-    input mcmd_t i_mcmd,
+    // tag and order fields are for other units, only the due bit, the wait hit and the free entry
+    // of the view matter here, and the decision register is only checked
+    input logic       i_decide_valid,
+    input dec_t       i_decide_pre,
+    input dec_class_t i_decide_class,
+    input mshr_view_t i_mshr_view,
+    input dec_t       i_dec,
+    input logic       i_mcmd_valid,
+    input mcmd_t      i_mcmd,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // writeback entry taken at the decision
+    // writeback entry taken at the decision, and the victim address register load a cycle ahead
+    output logic    o_restore_load,
     output logic    o_wb_consume,
     output logic    o_wb_alloc,
     output logic    o_wb_restore,
@@ -87,12 +92,20 @@ module cht_dp_cmdq
   logic       [           1:0] release_r;
   logic                        no_cmd;
 
+  // decision being made
+  dec_t                        early_dec;
+  logic                        lookup;
+  logic                        lookup_go;
+  cmd_t                        early_cmd;
+  logic                        nxt_read;
+
   // arrival registers
   cmd_t                        nxt_cmd;
   cmd_t                        mcmd_cmd;
   cmd_t                        dec_cmd_r;
   cmd_t                        mcmd_r;
   cmd_t                        dec_cmd;
+  logic       [           2:0] wb_nxt;
   logic                        wb_consume_r;
   logic                        wb_alloc_r;
   logic                        wb_restore_r;
@@ -214,6 +227,24 @@ module cht_dp_cmdq
     return c;
   endfunction
 
+  // command of the early decision, with a lookup taken as a hit that is due and a new error as
+  // one that is due
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cmd_t decode_early(input logic valid, input dec_t pre, input dec_class_t cls);
+    /* verilator lint_on UNUSEDSIGNAL */
+    dec_t d;
+    d       = pre;
+    d.valid = valid;
+    if (cls.new_error) begin
+      d.kind = DEC_ERR;
+    end else if (cls.lookup_hit) begin
+      d.kind = DEC_HIT;
+    end else if (cls.lookup_miss) begin
+      d.kind = DEC_NONE;
+    end
+    return decode(d, '0);
+  endfunction
+
   // writeback entry taken by a decision: consume, allocate, restore
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [2:0] wb_use(input dec_t d);
@@ -230,6 +261,9 @@ module cht_dp_cmdq
         DEC_FILL_BYPASS: begin
           u[0] = 1'b1;
           u[1] = d.victim_dirty || d.line_dirty;
+        end
+        DEC_FILL_RETRY: begin
+          u[0] = 1'b1;
         end
         default: begin
           u = '0;
@@ -279,7 +313,33 @@ module cht_dp_cmdq
     endcase
   end
 
-  assign nxt_cmd = decode(i_dec_nxt, '0);
+  // Every field but the validity, the response, the fill buffer write and the entry of a lookup's
+  // command comes from the early decision, so the MSHR view passes a few gates to the arrival and
+  // execute registers and the release count, and never reaches the array command or the queue.
+  assign lookup    = i_decide_class.new_error || i_decide_class.lookup_hit ||
+      i_decide_class.lookup_miss;
+  assign lookup_go = !(i_decide_class.new_fresh && i_mshr_view.wait_hit);
+  assign early_cmd = decode_early(i_decide_valid, i_decide_pre, i_decide_class);
+
+  always_comb begin
+    early_dec       = i_decide_pre;
+    early_dec.valid = i_decide_valid;
+  end
+
+  always_comb begin
+    nxt_cmd = early_cmd;
+    if (i_decide_class.new_error) begin
+      nxt_cmd.valid = early_cmd.valid && i_mshr_view.due;
+    end
+    if (i_decide_class.lookup_hit) begin
+      nxt_cmd.valid    = early_cmd.valid && lookup_go;
+      nxt_cmd.rsp      = i_mshr_view.due;
+      nxt_cmd.fb_write = !i_mshr_view.due && !i_decide_pre.req.is_write;
+    end
+    if (i_decide_class.is_new) begin
+      nxt_cmd.entry = i_mshr_view.free_entry;
+    end
+  end
 
   // Commands that arrive are registered before they take part in the choice, so the choice and
   // the queue see only registers. The decision being made skips this when nothing is waiting.
@@ -294,13 +354,16 @@ module cht_dp_cmdq
       dec_cmd_r                                <= nxt_cmd;
       dec_cmd_r.valid                          <= nxt_cmd.valid && !nxt_go;
       mcmd_r                                   <= mcmd_cmd;
-      {wb_restore_r, wb_alloc_r, wb_consume_r} <= wb_use(i_dec_nxt);
+      {wb_restore_r, wb_alloc_r, wb_consume_r} <= wb_nxt;
     end
   end
 
-  assign o_wb_consume = wb_consume_r;
-  assign o_wb_alloc   = wb_alloc_r;
-  assign o_wb_restore = wb_restore_r;
+  // a lookup's kind in the early decision is a placeholder
+  assign wb_nxt         = lookup ? 3'b000 : wb_use(early_dec);
+  assign o_restore_load = wb_nxt[2];
+  assign o_wb_consume   = wb_consume_r;
+  assign o_wb_alloc     = wb_alloc_r;
+  assign o_wb_restore   = wb_restore_r;
 
   // the writeback entry of the registered decision
   always_comb begin
@@ -343,14 +406,20 @@ module cht_dp_cmdq
   // The decision being made issues only when nothing older waits, the MSHR command of this
   // cycle included. Fill buffer reads keep the stage flags, since only fills read the buffer
   // from a decision.
-  assign nxt_write_slot = (ex_r.valid && ex_r.array_write && (ex_r.slot == nxt_cmd.slot)) ||
-                          (fi_r.valid && fi_r.array_write && (fi_r.slot == nxt_cmd.slot)) ||
-                          (co_write && (co_r.slot == nxt_cmd.slot)) ||
-                          (pend_valid_r && (pend_slot_r == nxt_cmd.slot));
-  assign nxt_blocked = (nxt_cmd.array_read && (co_busy || nxt_write_slot)) ||
-                       (nxt_cmd.fb_read && any_fb_write);
+  assign nxt_write_slot = (ex_r.valid && ex_r.array_write && (ex_r.slot == early_cmd.slot)) ||
+                          (fi_r.valid && fi_r.array_write && (fi_r.slot == early_cmd.slot)) ||
+                          (co_write && (co_r.slot == early_cmd.slot)) ||
+                          (pend_valid_r && (pend_slot_r == early_cmd.slot));
+  assign nxt_blocked = (early_cmd.array_read && (co_busy || nxt_write_slot)) ||
+                       (early_cmd.fb_read && any_fb_write);
   assign nxt_go = !staged && !i_mcmd_valid && nxt_cmd.valid && !nxt_blocked;
   assign issue_go = cand_go || nxt_go;
+
+  // A lookup hit reads the array before the view tells whether it has a command, so the array
+  // command does not wait for the view. A new hit that the view turns into a wait leaves an
+  // unused read behind.
+  assign nxt_read = !staged && !i_mcmd_valid && early_cmd.valid && early_cmd.array_read &&
+      !nxt_blocked;
 
   // queue, the MSHR command ahead of the decision
   assign pop = cand_go && (cand_source == SRC_QUEUE);
@@ -389,7 +458,7 @@ module cht_dp_cmdq
   // A slot is taken by an op's issue or an MSHR command and given back when the command issues
   // or the decision needs none. Returns are counted a cycle late, which only delays them, so
   // the inputs pass a single select before the register.
-  assign no_cmd    = i_dec_nxt.valid && !nxt_cmd.valid;
+  assign no_cmd    = i_decide_valid && !nxt_cmd.valid;
   assign free_base = free_r + COUNT_BITS'(release_r);
 
   always_comb begin
@@ -441,7 +510,7 @@ module cht_dp_cmdq
   // A read that wants the array in the cycle of a write takes it, and the write is parked with
   // its line until the array is next idle. Reads of the parked slot wait for it to drain, and a
   // later write of that slot replaces it, so writes to one slot land in order.
-  assign read_go = (cand_go && cand.array_read) || (nxt_go && nxt_cmd.array_read);
+  assign read_go = (cand_go && cand.array_read) || nxt_read;
   assign write_park = co_write && read_go;
   assign pend_drain = pend_valid_r && !co_write && !read_go;
   assign pend_supersede = pend_valid_r && co_write && (co_r.slot == pend_slot_r);
@@ -466,7 +535,7 @@ module cht_dp_cmdq
   // execute: the array is addressed from its own input registers, the fill buffer from ex_r
   assign o_array_en = co_write || pend_valid_r || read_go;
   assign o_array_we = (co_write || pend_valid_r) && !read_go;
-  assign o_array_addr = read_go ? (staged ? cand.slot : nxt_cmd.slot) :
+  assign o_array_addr = read_go ? (staged ? cand.slot : early_cmd.slot) :
       (co_write ? co_r.slot : pend_slot_r);
   assign o_array_wdata = co_write ? merged_line : pend_data_r;
   assign o_fb_re = ex_r.valid && ex_r.fb_read;
@@ -522,11 +591,42 @@ module cht_dp_cmdq
       rsv_r       <= '0;
       nxt_taken_r <= 1'b0;
     end else begin
-      rsv_r       <= rsv_r + COUNT_BITS'(i_issue) - COUNT_BITS'(i_dec_nxt.valid);
+      rsv_r       <= rsv_r + COUNT_BITS'(i_issue) - COUNT_BITS'(i_decide_valid);
       nxt_taken_r <= nxt_go;
     end
   end
 
+  // a read-merge-write at the queue head, read by the cover points
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic head_merge;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign head_merge = !queue_empty && cand.array_read && cand.merge;
+
+  // the decision as the tag pipeline and the MSHR file form it
+  dec_t                  final_dec;
+  cmd_t                  final_cmd;
+  logic [COUNT_BITS+1:0] free_wide;
+
+  assign final_dec = dec_final(i_decide_valid, i_decide_pre, i_decide_class, i_mshr_view);
+  assign final_cmd = decode(final_dec, '0);
+  assign free_wide = (COUNT_BITS + 2)'(free_r) + (COUNT_BITS + 2)'(release_r) -
+      (COUNT_BITS + 2)'(i_issue) - (COUNT_BITS + 2)'(i_mcmd_valid);
+
+  a_free_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !free_wide[COUNT_BITS+1]);
+  a_free_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_wide <= (COUNT_BITS + 2)'(DQ_DEPTH));
+  a_decode_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (nxt_cmd.valid == final_cmd.valid) && (!final_cmd.valid || (nxt_cmd == final_cmd)));
+  a_wb_use_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_nxt == wb_use(final_dec));
+  a_retry_no_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (final_dec.valid && (final_dec.kind == DEC_FILL_RETRY)) |->
+      (!nxt_cmd.valid && (wb_nxt == 3'b001)));
   a_slot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (COUNT_BITS + 2)'(DQ_DEPTH) - (COUNT_BITS + 2)'(free_r) == (COUNT_BITS + 2)'(rsv_r) +
@@ -537,12 +637,11 @@ module cht_dp_cmdq
     ((COUNT_BITS + 1)'(count_r) + (COUNT_BITS + 1)'(push_dec) + (COUNT_BITS + 1)'(push_mcmd))
       <= (COUNT_BITS + 1)'(DQ_DEPTH) + (COUNT_BITS + 1)'(pop));
   a_rsv_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_nxt.valid |-> (rsv_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_decide_valid |-> (rsv_r != '0));
   a_issue_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> (o_dq_free != '0));
   a_mcmd_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mcmd_valid |-> (o_dq_free >= COUNT_BITS'(2)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mcmd_valid |-> (o_dq_free != '0));
   a_dec_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_cmd_r.valid |-> (decode(
       i_dec, i_wb_alloc_idx

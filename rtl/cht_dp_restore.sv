@@ -3,6 +3,9 @@ module cht_dp_restore
 (
     input logic i_clk,
 
+    // a decision that writes its victim back
+    input logic i_load,
+
     // salts by epoch value and bank
     input salt_t [1:0][R-1:0] i_salt,
 
@@ -37,9 +40,11 @@ module cht_dp_restore
   // Copies of the decision register's fields, with the salt chosen ahead, so the hash starts
   // from registers of this unit. The salts change only while the tag pipeline is idle.
   always_ff @(posedge i_clk) begin
-    salt_r <= salt;
-    tag_r  <= i_victim.tag;
-    set_r  <= i_set;
+    if (i_load) begin
+      salt_r <= salt;
+      tag_r  <= i_victim.tag;
+      set_r  <= i_set;
+    end
   end
 
   cht_hash u_hash (

@@ -42,6 +42,10 @@ module tb_cht_data_path;
   logic       [COUNT_BITS-1:0]        dq_free;
   dec_t                               dec5;
   dec_t                               dec4;
+  logic                               decide_valid;
+  dec_t                               decide_pre;
+  dec_class_t                         decide_class;
+  mshr_view_t                         mshr_view;
   logic                               mcmd_valid;
   mcmd_t                              mcmd;
   logic       [     WB_BITS:0]        wb_free;
@@ -98,7 +102,10 @@ module tb_cht_data_path;
       .i_salt            (salt),
       .i_issue           (issue),
       .o_dq_free         (dq_free),
-      .i_dec_nxt         (dec4),
+      .i_decide_valid    (decide_valid),
+      .i_decide_pre      (decide_pre),
+      .i_decide_class    (decide_class),
+      .i_mshr_view       (mshr_view),
       .i_dec             (dec5),
       .i_mcmd_valid      (mcmd_valid),
       .i_mcmd            (mcmd),
@@ -203,6 +210,7 @@ module tb_cht_data_path;
   int           checked_rsp;
   int           checked_wb;
   int           checked_fill;
+  int           retries;
   int           latency_checks;
   int           latency_at;
   bit           latency_timed;
@@ -290,6 +298,68 @@ module tb_cht_data_path;
     $display("ERROR cycle %0d: %s", cyc, what);
   endfunction
 
+  // inputs of the decide stage that give the intended decision: the early decision, the outcome
+  // class and an MSHR view, random where they do not matter
+  function automatic void split_dec(input dec_t d, output dec_t pre, output dec_class_t cls,
+                                    output mshr_view_t view);
+    bit                           is_new;
+    logic [$bits(mshr_view_t)-1:0] view_bits;
+    for (int i = 0; i < $bits(mshr_view_t); i++) view_bits[i] = 1'($urandom_range(0, 1));
+    pre  = d;
+    cls  = '0;
+    view = view_bits;
+    is_new = $urandom_range(0, 1);
+    pre.op = is_new ? OP_NEW : OP_REPLAY;
+    // the kind of a lookup is left to the view
+    pre.kind = dec_e'($urandom_range(0, 13));
+    case (d.kind)
+      DEC_HIT, DEC_HIT_HOLD: begin
+        cls.lookup_hit = 1'b1;
+        cls.is_new     = is_new;
+        cls.new_fresh  = is_new;
+        view.wait_hit  = 1'b0;
+        view.due       = (d.kind == DEC_HIT);
+        if (is_new) view.free_entry = d.entry;
+      end
+      DEC_ERR, DEC_ERR_HOLD: begin
+        pre.op          = OP_NEW;
+        cls.is_new      = 1'b1;
+        cls.new_error   = 1'b1;
+        view.due        = (d.kind == DEC_ERR);
+        view.free_entry = d.entry;
+      end
+      DEC_WAIT: begin
+        if (is_new && $urandom_range(0, 1) == 0) begin
+          // a new op behind a waiting one, found in the tag rows or not
+          cls.is_new     = 1'b1;
+          cls.new_fresh  = 1'b1;
+          cls.lookup_hit = $urandom_range(0, 1);
+          cls.lookup_miss = !cls.lookup_hit;
+          view.wait_hit  = 1'b1;
+        end else begin
+          cls.is_new        = is_new;
+          cls.new_fresh     = is_new;
+          cls.lookup_miss   = 1'b1;
+          view.wait_hit     = 1'b0;
+          view.line_hit     = 1'b1;
+          view.line_accepts = 1'b0;
+        end
+      end
+      DEC_MISS_ALLOC, DEC_MISS_MERGE: begin
+        cls.is_new        = is_new;
+        cls.new_fresh     = is_new;
+        cls.lookup_miss   = 1'b1;
+        view.wait_hit     = 1'b0;
+        view.line_hit     = (d.kind == DEC_MISS_MERGE);
+        view.line_accepts = 1'b1;
+      end
+      default: begin
+        pre.op   = OP_FILL;
+        pre.kind = d.kind;
+      end
+    endcase
+  endfunction
+
   // a new op as the tag pipeline would decide it
   function automatic bit make_op(output dec_t d, output bit needs_wb, output logic install_epoch);
     int     choice;
@@ -340,8 +410,13 @@ module tb_cht_data_path;
       d.kind = DEC_ERR;
       d.req  = rand_req(1'($urandom_range(0, 1)));
     end else if (choice < 55) begin
-      d.kind = ($urandom_range(0, 1) == 0) ? DEC_MISS_ALLOC : DEC_WAIT;
-      d.req  = rand_req(1'($urandom_range(0, 1)));
+      case ($urandom_range(0, 3))
+        0: d.kind = DEC_MISS_ALLOC;
+        1: d.kind = DEC_MISS_MERGE;
+        2: d.kind = DEC_ERR_HOLD;
+        default: d.kind = DEC_WAIT;
+      endcase
+      d.req = rand_req(1'($urandom_range(0, 1)));
     end else if (choice < 62) begin
       if (installed.size() == 0 || wb_free == '0) return 1'b0;
       slot           = installed[$urandom_range(0, installed.size()-1)];
@@ -360,7 +435,12 @@ module tb_cht_data_path;
       d.entry  = mshr_idx_t'(e);
       d.req    = rand_req(1'b0);
       needs_wb = 1'b1;
-      if ($urandom_range(0, 4) == 0) begin
+      if ($urandom_range(0, 5) == 0) begin
+        // a retried fill, whose victim fields are whatever the rows held
+        d.kind         = DEC_FILL_RETRY;
+        d.victim_valid = $urandom_range(0, 1);
+        d.victim_dirty = d.victim_valid;
+      end else if ($urandom_range(0, 4) == 0) begin
         d.kind         = DEC_FILL_BYPASS;
         d.victim_valid = 1'b0;
         d.victim_dirty = 1'b0;
@@ -462,6 +542,10 @@ module tb_cht_data_path;
         arr_way[slot] = d.way;
         exp_release.push_back(d.entry);
       end
+      DEC_FILL_RETRY: begin
+        est[d.entry] = E_READY;
+        retries++;
+      end
       DEC_FILL_BYPASS: begin
         if (d.line_dirty) begin
           w.line = d.req.line;
@@ -557,10 +641,19 @@ module tb_cht_data_path;
     if (!rst_n) begin
       dec5 = '0;
       dec4 = '0;
+      decide_valid = 1'b0;
+      decide_pre = '0;
+      decide_class = '0;
+      mshr_view = '0;
       for (int i = 0; i < 4; i++) pipe[i] = '0;
     end else begin
-      // decision four cycles after its issue, seen one cycle ahead as dec4
-      dec5 = pipe[3];
+      // decision four cycles after its issue, made from the decide stage inputs a cycle ahead
+      dec5 = dec_final(decide_valid, decide_pre, decide_class, mshr_view);
+      if (dec5.valid != pipe[3].valid || (dec5.valid && (dec5.kind != pipe[3].kind ||
+          (dec5.entry != pipe[3].entry && !(dec5.kind inside {DEC_MISS_ALLOC, DEC_MISS_MERGE, DEC_WAIT}))))) begin
+        error($sformatf("decide stage inputs give %s, meant %s", dec5.kind.name(),
+                        pipe[3].kind.name()));
+      end
       if (dec5.valid) begin
         tb_rsv--;
         apply_dec(dec5, pipe_epoch[3]);
@@ -580,6 +673,11 @@ module tb_cht_data_path;
         if (arr.exists(vs)) pipe[3].victim = arr_tag[vs];
       end
       dec4 = pipe[3];
+      decide_valid = dec4.valid;
+      decide_pre = '0;
+      decide_class = '0;
+      mshr_view = '0;
+      if (dec4.valid) split_dec(dec4, decide_pre, decide_class, mshr_view);
 
       // write data one cycle after its request
       if (wdb_req_seen) begin
@@ -819,6 +917,7 @@ module tb_cht_data_path;
     logic  epoch;
     salt_t s;
     errors = 0;
+    retries = 0;
     cyc = 0;
     tb_rsv = 0;
     traffic = 1'b0;
@@ -845,6 +944,10 @@ module tb_cht_data_path;
     mcmd = '0;
     dec5 = '0;
     dec4 = '0;
+    decide_valid = 1'b0;
+    decide_pre = '0;
+    decide_class = '0;
+    mshr_view = '0;
     for (int e = 0; e < MSHRS; e++) begin
       est[e] = E_FREE;
       fb_err[e] = 1'b0;
@@ -914,8 +1017,9 @@ module tb_cht_data_path;
     if (latency_checks != 10) error($sformatf("%0d latency checks", latency_checks));
     if (exp_rsp.size() != 0) error("latency responses missing");
 
-    $display("responses %0d, writebacks %0d, fills %0d, latency checks %0d", checked_rsp,
-             checked_wb, checked_fill, latency_checks);
+    if (retries == 0) error("no retried fill");
+    $display("responses %0d, writebacks %0d, fills %0d, retries %0d, latency checks %0d",
+             checked_rsp, checked_wb, checked_fill, retries, latency_checks);
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
     $finish;
