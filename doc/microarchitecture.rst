@@ -544,9 +544,10 @@ Commands
 
 The command queue (``DQ_DEPTH`` entries) takes at most one pipeline command and one MSHR command a cycle. Commands are
 ordered by decision: the command of the decision register ``dec`` comes first, then the MSHR command of the same cycle,
-then the command of the decision being made (``dec_nxt``). They execute strictly in this order, one a cycle, and each pushes its response at the same stage. A hit, an
-error, a fill buffer serve and a held push therefore take their R or B queue places in decision order, whichever unit
-produced the command. The data array is one 512-bit line an access, so a read-merge-write takes two array cycles.
+then the command of the decision being made (``dec_nxt``). They execute strictly in this order, one a cycle, and each
+pushes its response at the same stage. A hit, an error, a fill buffer serve and a held push therefore take their R or B
+queue places in decision order, whichever unit produced the command. The data array is one 512-bit line an access, so a
+read-merge-write takes two array cycles.
 
 ================ ===================================================================================
 Decision         Command
@@ -561,7 +562,11 @@ FILL             if the victim is dirty, array read into a writeback entry at th
 FILL_BYPASS      if dirty, fill buffer slot into a writeback entry at the line address; entry released
 PROBE_HIT        array read into the entry's fill buffer slot
 WALK             if a dirty way was chosen, array read into a writeback entry at the restored address
+FILL_RETRY       none, and the writeback entry reserved at issue is returned unused
 ================ ===================================================================================
+
+Every other decision needs no command, and its command slot is returned. A FILL_RETRY also reads no fill buffer slot,
+releases none and starts no address restoration, so the entry's line stays in the fill buffer for the FILL's next pass.
 
 ============== ===================================================================================
 MSHR command   Command
@@ -573,6 +578,38 @@ PUSH_ERR       R or B push with SLVERR of a held error
 ============== ===================================================================================
 
 A fill buffer slot is reused only after the data path reports ``fb_release`` for the command that last reads it.
+
+Decision input
+~~~~~~~~~~~~~~
+
+The data path forms ``dec_nxt`` itself from the tag pipeline's registered early decision (``i_decide_pre``), its
+outcome class (``i_decide_class``) and the MSHR view, as ``cht_pkg::dec_final`` defines it. Only the command of a NEW
+or REPLAY depends on the view, and only in three fields, so the command is decoded from the early decision with a
+lookup hit taken as a due HIT and a new error as a due ERR, and the view then sets these fields.
+
+================ ================================== ================================================================
+Command field    Set from                           Rule
+================ ================================== ================================================================
+valid            ``due``, ``wait_hit``              a lookup hit has a command unless a new op waits behind a WAIT
+                                                    entry, a new error only when due, a miss never
+``rsp``          ``due``                            a lookup hit responds when due (HIT), else it is held (HIT_HOLD)
+``fb_write``     ``due``                            a held read hit writes the entry's fill buffer slot
+entry            ``free_entry``                     a new op's entry
+every other      early decision                     slot, request fields, victim, writeback use and every FILL,
+                                                    FILL_BYPASS, FILL_RETRY, PROBE and WALK command
+================ ================================== ================================================================
+
+The array command, the hazard checks against the stages and the queue choice use the early decision only. A lookup hit
+therefore reads the array in its decision cycle before the view is known, and when the view turns a new hit into a WAIT
+the read is not used and the slot is returned. The address restoration and the writeback use (consume, allocate,
+restore) also come from the early decision, since only FILL, FILL_BYPASS, FILL_RETRY and WALK take a writeback entry and
+their kind is already final there.
+
+The paths that start at ``i_mshr_view`` in the data path end at ``dec_cmd_r`` (valid, response, fill buffer write,
+entry), at ``ex_r`` and ``ex_from_nxt_r`` through the choice of the decision being made, and at the release count
+``release_r``. None reaches the array command registers, the parked write or the queue. Assertions in ``cht_dp_cmdq``
+compare the command and the writeback use with those of ``dec_final`` every cycle, and with those of ``dec`` a cycle
+later.
 
 Execution
 ~~~~~~~~~
@@ -635,7 +672,11 @@ write is either loaded or parked, and that a parked write is kept until it is lo
 
 The free count ``dq_free`` is registered. An op's issue and an arriving MSHR command take a slot at the next edge. A
 slot is returned at the end of the cycle after its command is chosen, or after a decision that needs no command, so the
-inputs pass a single select before the count register. The late return only lowers the count for a cycle.
+inputs pass a single select before the count register. The late return only lowers the count for a cycle. The tag
+arbiter issues only while two slots remain after every reservation the count does not show yet, and target service may
+take the last one, so the count never goes below zero. Assertions in ``cht_dp_cmdq`` check that the next count stays
+between zero and ``DQ_DEPTH``, and that the slots taken equal the reservations still to be decided, the queued and
+arriving commands and the returns in flight.
 
 Data array
 ~~~~~~~~~~
@@ -647,8 +688,8 @@ In the ASAP7 mapping (``cht_ram_1rw_staged_asap7``) the registers are replicated
 and a tile row select, decoded into the chip enables after the register, and each of its address and write enable bits
 drives 16 macro pins and each write data bit 8. The 2 MiB array has 16 groups and the 256 KiB array 2. A copy loads its
 address and write enable only for a command to its group and its write data only for a write to it. The copies
-therefore stay distinct through synthesis, and the enable, which arrives late from ``dec_nxt``, drives a few registers
-per group.
+therefore stay distinct through synthesis, and the enable, which is decoded from the early decision in its decision
+cycle, drives a few registers per group.
 
 Read data is collected in stage F. Each group registers a one-hot read select per tile row in the macro cycle and
 returns the AND-OR of its tiles' outputs, which is zero when another group was read. The groups' outputs are ORed into
@@ -709,15 +750,16 @@ Address restoration
 ~~~~~~~~~~~~~~~~~~~
 
 A victim's line address is ``{tag, set ^ salt_right[bank][e] ^ H(tag, salt_left[bank][e])}`` with ``e`` the victim's own
-epoch bit. No index is stored. The data path loads its own copy of the decision's bank, set, victim and line at the
+epoch bit. No index is stored. The data path loads its own copy of the early decision's bank, set, victim and line at the
 same edge as ``dec``, and the restoration hasher works from that copy in stage 6 of the evicting op, so the restored
-line leaves the unit from its own registers.
+line leaves the unit from its own registers. The victim registers load only for a FILL or WALK that writes a dirty
+victim back, and hold otherwise (a FILL_RETRY loads nothing).
 
 Writeback buffer
 ~~~~~~~~~~~~~~~~
 
 Every downstream write leaves through the ``WB_ENTRIES`` (8) writeback entries. An entry is reserved when a FILL or
-WALK issues and is allocated, or released, in stage 6 of that op. The restored line is computed in the same cycle and
+WALK issues and is allocated, or released, in stage 6 of that op. A FILL_RETRY releases it. The restored line is computed in the same cycle and
 announced combinationally as ``wb_set``, and the MSHR file compares it with every live entry, including one allocated at
 that edge. A request to the victim's line that decides before the evicting op still finds the line in the cache, so no
 miss on the line can decide while its writeback is unannounced. ``AWID`` is the entry index, the burst is

@@ -95,20 +95,31 @@ total 89.0%.
 
 Without the ``cover_*`` tests 13 of the 79 cover points were never hit: ``c_full_b_queue``, ``c_full_fill_buffer``,
 a reset in the five salt manager states other than IDLE and WALK, a REPLAY decision in DRAW, STEP, HOLD and DRAIN, and
-the two points below. With them every point is hit or excluded. The line points still missed are the default arms of
+two points on the DR-3 and PM-2 situations that have since been replaced (see below). With them every point is hit or
+excluded. The line points still missed are the default arms of
 three complete case statements in the registers and the salt manager. The MSHR branches still missed are mostly two events in most
 entries: an entry still in PROBE when a walk ends, which needs a miss decided in the last cycles of the walk, and a
 writeback announced for the line of a live entry, which needs the walk to write back an old line while a miss of that
 line waits to probe the old salts.
 
-Nine points are excluded. Seven pair a re-key phase with an op that the phase cannot decide, and two name situations
-that the fixes of DR-3 and PM-2 remove:
+Seven points are excluded, each pairing a re-key phase with an op that the phase cannot decide.
 
-* ``c_dr3_second_writeback_same_line``: every writeback comes from a cached line or from the FILL of its line's entry,
-  and an entry requests no FILL while a writeback of its line waits for its B, so no second writeback of a line is
-  allocated before the first has its B.
-* ``c_pm2_op_to_line_of_fill_request``: the MSHR file withholds the FILL request of an entry while the decide stage
-  holds a NEW or REPLAY op to its line, and the point reads the request after that hold.
+The fixes of DR-3 and PM-2 remove the situations they were found in, so their points cover the condition each fix acts
+on, and the command slot rule has a point of its own.
+
+============================================ ==================================================== =============================
+Point                                        Condition                                            Hit by
+============================================ ==================================================== =============================
+``c_dr3_fill_held_for_writeback_response``   an MSHR entry waits for its FILL (FILLQ) while a     ``evict_full_write``,
+                                             writeback of its line waits for its B                ``evict_fullwrite_evict_ooo``
+``c_pm2_fill_withheld_for_decide_op``        an entry requests its FILL while the decide stage    ``murphi_fillq_merge_full``
+                                             holds a NEW or REPLAY op to its line, so the request
+                                             is withheld
+``c_tr1_new_hit_and_target_take_last_slots`` a NEW op issues in the cycle of a target command,    none yet
+                                             the two take the last free command slots while a
+                                             read-merge-write is at the queue head, and the op is
+                                             decided HIT or HIT_HOLD
+============================================ ==================================================== =============================
 
 Protocol monitor
 ----------------

@@ -41,16 +41,15 @@ module cht_cov_llc
     // tag pipeline and decisions
     input logic       i_new_valid,
     input logic       i_new_issue,
-    input logic       i_fill_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input mshr_op_t   i_fill_op,
     input logic       i_fill_issue,
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic       i_walk_valid,
     input logic       i_walk_issue,
     input logic       i_decide_valid,
     input op_t        i_decide_op,
     input mshr_view_t i_mshr_view,
-    input dec_t       i_dec_nxt,
+    input dec_t       i_decide_pre,
+    input dec_class_t i_decide_class,
     input dec_t       i_dec,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -77,6 +76,16 @@ module cht_cov_llc
     input logic                                          i_ar_order_ok,
     input logic                                          i_aw_order_ok,
 
+    // MSHR holds of a FILL request
+    input logic [MSHRS-1:0] i_fill_request,
+    input logic [MSHRS-1:0] i_fill_claim,
+
+    // command slots
+    input logic                          i_dq_issue,
+    input logic                          i_mcmd_valid,
+    input logic [$clog2(DQ_DEPTH+1)-1:0] i_dq_free_nxt,
+    input logic                          i_dq_head_merge,
+
     // data path events
     input logic                        i_fill_done_valid,
     input mshr_idx_t                   i_fill_done_entry,
@@ -98,57 +107,67 @@ module cht_cov_llc
   localparam int unsigned HALF_BIT = OFFSET_BITS - 1;
   localparam logic [APB_ADDR_BITS-1:0] DOMAIN_BASE = 12'h100;
   localparam int unsigned DOMAIN_STRIDE = 32;
+  localparam int unsigned FLIGHT_BITS = 4;
 
-  logic                             reset_edge;
-  logic       [READS_BITS-1:0]      reads_r;
-  logic       [     MSHRS-1:0]      free_r;
-  logic       [     MSHRS-1:0]      freed;
-  logic       [     MSHRS-1:0]      miss_r;
-  owner_t     [     MSHRS-1:0]      miss_domain_r;
-  logic       [     MSHRS-1:0]      miss_epoch_r;
-  logic       [     MSHRS-1:0]      probe_r;
-  logic       [     MSHRS-1:0][2:0] targets_r;
-  logic       [     MSHRS-1:0]      held_r;
-  bank_t      [     MSHRS-1:0]      held_bank_r;
-  index_t     [     MSHRS-1:0]      held_set_r;
-  way_t       [     MSHRS-1:0]      held_way_r;
-  logic       [     MSHRS-1:0]      fill_line_r;
-  logic       [  AGE_BITS-1:0]      fill_age_r;
-  bank_t                            fill_bank_r;
-  index_t                           fill_set_r;
-  logic       [  AGE_BITS-1:0]      merge_age_r;
-  line_addr_t                       merge_line_r;
-  logic                             fill_issue_r;
-  logic       [WB_ENTRIES-1:0]      walk_wb_r;
+  logic                              reset_edge;
+  logic       [ READS_BITS-1:0]      reads_r;
+  logic       [      MSHRS-1:0]      free_r;
+  logic       [      MSHRS-1:0]      freed;
+  logic       [      MSHRS-1:0]      miss_r;
+  owner_t     [      MSHRS-1:0]      miss_domain_r;
+  logic       [      MSHRS-1:0]      miss_epoch_r;
+  logic       [      MSHRS-1:0]      probe_r;
+  logic       [      MSHRS-1:0][2:0] targets_r;
+  logic       [      MSHRS-1:0]      held_r;
+  bank_t      [      MSHRS-1:0]      held_bank_r;
+  index_t     [      MSHRS-1:0]      held_set_r;
+  way_t       [      MSHRS-1:0]      held_way_r;
+  logic       [      MSHRS-1:0]      fill_line_r;
+  logic       [   AGE_BITS-1:0]      fill_age_r;
+  bank_t                             fill_bank_r;
+  index_t                            fill_set_r;
+  logic       [   AGE_BITS-1:0]      merge_age_r;
+  line_addr_t                        merge_line_r;
+  logic                              fill_issue_r;
+  logic       [ WB_ENTRIES-1:0]      walk_wb_r;
 
-  logic                             ar_take;
-  logic                             aw_take;
-  logic                             r_last;
-  logic                             dec_walk;
-  logic                             decide_request;
-  logic                             decide_read;
-  logic                             decide_write;
-  logic                             read_in_writeback;
-  logic                             write_in_walk_writeback;
-  logic                             second_writeback;
-  logic                             other_domain_line;
-  logic                             other_domain_miss;
-  logic                             tokens_left;
-  logic                             held_evicted;
-  logic                             occupied;
-  logic                             ar_burst_ok;
-  logic                             aw_burst_ok;
-  logic                             ar_domain_ok;
-  logic                             aw_domain_ok;
-  logic                             apb_refused;
-  logic                             apb_global;
-  logic                             apb_domain_ok;
-  logic       [           4:0]      apb_offset;
+  logic                              ar_take;
+  logic                              aw_take;
+  logic                              r_last;
+  logic                              dec_walk;
+  logic                              decide_request;
+  logic                              decide_read;
+  logic                              decide_write;
+  logic                              read_in_writeback;
+  logic                              write_in_walk_writeback;
+  logic                              other_domain_line;
+  logic                              other_domain_miss;
+  logic                              tokens_left;
+  logic                              held_evicted;
+  logic                              occupied;
+  logic                              ar_burst_ok;
+  logic                              aw_burst_ok;
+  logic                              ar_domain_ok;
+  logic                              aw_domain_ok;
+  logic                              apb_refused;
+  logic                              apb_global;
+  logic                              apb_domain_ok;
+  logic       [            4:0]      apb_offset;
+  dec_t                              dec_nxt;
+
+  // ops issued and not yet decided, and one op marked among them
+  logic       [FLIGHT_BITS-1:0]      undecided_r;
+  logic                              new_grant_r;
+  logic                              last_slots;
+  logic                              mark_r;
+  logic       [FLIGHT_BITS-1:0]      mark_ahead_r;
+  logic                              mark_decided;
+  logic       [      MSHRS-1:0]      fill_held;
 
   // the reset of the previous cycle marks the first reset cycle, and starts low because the
   // testbench starts in reset
   /* verilator lint_off PROCASSINIT */
-  logic                             rst_n_r = 1'b0;
+  logic                              rst_n_r = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge i_clk) begin
@@ -167,6 +186,7 @@ module cht_cov_llc
   assign decide_read = decide_request && !i_decide_op.req.is_write;
   assign decide_write = decide_request && i_decide_op.req.is_write;
   assign freed = i_mshr_free & ~free_r;
+  assign dec_nxt = dec_final(i_decide_valid, i_decide_pre, i_decide_class, i_mshr_view);
 
   // entry and event tracking
   always_ff @(posedge i_clk) begin
@@ -264,14 +284,10 @@ module cht_cov_llc
   always_comb begin
     read_in_writeback       = 1'b0;
     write_in_walk_writeback = 1'b0;
-    second_writeback        = 1'b0;
     for (int k = 0; k < WB_ENTRIES; k++) begin
       if (i_wb_line_valid[k] && i_wb_line[k] == i_decide_op.req.line) begin
         read_in_writeback       = read_in_writeback || decide_read;
         write_in_walk_writeback = write_in_walk_writeback || (decide_write && walk_wb_r[k]);
-      end
-      if (i_wb_line_valid[k] && i_wb_line[k] == i_wb_set_line) begin
-        second_writeback = second_writeback || i_wb_set_valid;
       end
     end
   end
@@ -321,6 +337,41 @@ module cht_cov_llc
   assign apb_domain_ok = 32'(i_apb_paddr - DOMAIN_BASE) < DOMAINS * DOMAIN_STRIDE;
   assign apb_offset = i_apb_paddr[4:0];
 
+  // Entries that wait for their FILL and hold a writeback hazard. The state is read from the
+  // entries, because the file exports only the request, which the hazard masks.
+  for (genvar e = 0; e < MSHRS; e++) begin : g_fill_held
+    assign fill_held[e] = u_mshr.g_entry[e].u_entry.state_r == u_mshr.g_entry[e].u_entry.ST_FILLQ
+        && u_mshr.g_entry[e].u_entry.o_hazard;
+  end
+
+  // A new op issued in the same cycle as a target command, the two taking the last command
+  // slots, is followed to its decision. Decisions come in issue order.
+  assign last_slots = i_dq_issue && new_grant_r && i_mcmd_valid && i_dq_free_nxt == '0
+      && i_dq_head_merge;
+  assign mark_decided = mark_r && i_decide_valid && mark_ahead_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      undecided_r  <= '0;
+      new_grant_r  <= 1'b0;
+      mark_r       <= 1'b0;
+      mark_ahead_r <= '0;
+    end else begin
+      undecided_r <= undecided_r + FLIGHT_BITS'(i_dq_issue) - FLIGHT_BITS'(i_decide_valid);
+      new_grant_r <= i_new_issue;
+      if (mark_r) begin
+        if (mark_decided) begin
+          mark_r <= 1'b0;
+        end else if (i_decide_valid) begin
+          mark_ahead_r <= mark_ahead_r - 1'b1;
+        end
+      end else if (last_slots) begin
+        mark_r       <= 1'b1;
+        mark_ahead_r <= undecided_r - FLIGHT_BITS'(i_decide_valid);
+      end
+    end
+  end
+
   // corner cases
   c_rekey_with_miss_in_flight :
   cover property (@(posedge i_clk) i_rst_n && i_rekey_start && reads_r != '0);
@@ -330,7 +381,7 @@ module cht_cov_llc
   cover property (@(posedge i_clk) i_rst_n && write_in_walk_writeback);
   c_two_domains_miss_same_line :
   cover property (@(posedge i_clk) i_rst_n && decide_request && other_domain_line
-    && (i_dec_nxt.kind == DEC_MISS_MERGE || i_dec_nxt.kind == DEC_WAIT));
+    && (dec_nxt.kind == DEC_MISS_MERGE || dec_nxt.kind == DEC_WAIT));
   c_reset_every_mshr_busy :
   cover property (@(posedge i_clk) reset_edge && i_mshr_free == '0);
 
@@ -341,13 +392,13 @@ module cht_cov_llc
   c_dr2_op_behind_merged_write :
   cover property (@(posedge i_clk) i_rst_n && i_dec.valid && merge_age_r <= AGE_BITS'(4)
     && (i_dec.op == OP_NEW || i_dec.op == OP_REPLAY) && i_dec.req.line == merge_line_r);
-  c_dr3_second_writeback_same_line :
-  cover property (@(posedge i_clk) i_rst_n && second_writeback);
+  c_dr3_fill_held_for_writeback_response :
+  cover property (@(posedge i_clk) i_rst_n && |fill_held);
   c_dr4_bucket_held_at_port :
   cover property (@(posedge i_clk) i_rst_n && ((i_s_arvalid && !i_ar_order_ok)
     || (i_s_awvalid && !i_aw_order_ok)));
   c_dr5_miss_behind_same_bucket :
-  cover property (@(posedge i_clk) i_rst_n && decide_request && i_dec_nxt.kind == DEC_MISS_ALLOC
+  cover property (@(posedge i_clk) i_rst_n && decide_request && dec_nxt.kind == DEC_MISS_ALLOC
     && !i_mshr_view.due);
   c_dr6_held_hit :
   cover property (@(posedge i_clk) i_rst_n && i_dec.valid && i_dec.kind == DEC_HIT_HOLD);
@@ -374,17 +425,19 @@ module cht_cov_llc
     && targets_r[i_dec.entry] >= 3'd2 && 32'(i_r_free) < 32'(targets_r[i_dec.entry]));
   c_sr3_dirty_old_line_bypass :
   cover property (@(posedge i_clk) i_rst_n && i_decide_valid && i_decide_op.op == OP_FILL
-    && i_decide_op.fill_dirty && i_dec_nxt.kind == DEC_FILL_BYPASS);
+    && i_decide_op.fill_dirty && dec_nxt.kind == DEC_FILL_BYPASS);
   c_sr4_walk_pass_repeats :
   cover property (@(posedge i_clk) i_rst_n && dec_walk && !i_dec.walk_clean);
   c_sr5_walk_waits_writeback :
   cover property (@(posedge i_clk) i_rst_n && i_walk_valid && !i_walk_issue && i_wb_free == '0);
   c_pm1_miss_at_writeback_announce :
-  cover property (@(posedge i_clk) i_rst_n && decide_request && i_dec_nxt.kind == DEC_MISS_ALLOC
+  cover property (@(posedge i_clk) i_rst_n && decide_request && dec_nxt.kind == DEC_MISS_ALLOC
     && i_wb_set_valid && i_wb_set_line == i_decide_op.req.line);
-  c_pm2_op_to_line_of_fill_request :
-  cover property (@(posedge i_clk) i_rst_n && i_fill_valid && decide_request
-    && i_decide_op.req.line == i_fill_op.req.line);
+  c_pm2_fill_withheld_for_decide_op :
+  cover property (@(posedge i_clk) i_rst_n && |(i_fill_request & i_fill_claim));
+  c_tr1_new_hit_and_target_take_last_slots :
+  cover property (@(posedge i_clk) i_rst_n && mark_decided && i_decide_op.op == OP_NEW
+    && (dec_nxt.kind == DEC_HIT || dec_nxt.kind == DEC_HIT_HOLD));
 
   // queues and buffers full
   c_full_read_ingress :
