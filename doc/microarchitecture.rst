@@ -582,10 +582,10 @@ A fill buffer slot is reused only after the data path reports ``fb_release`` for
 Decision input
 ~~~~~~~~~~~~~~
 
-The data path forms ``dec_nxt`` itself from the tag pipeline's registered early decision (``i_decide_pre``), its
-outcome class (``i_decide_class``) and the MSHR view, as ``cht_pkg::dec_final`` defines it. Only the command of a NEW
-or REPLAY depends on the view, and only in three fields, so the command is decoded from the early decision with a
-lookup hit taken as a due HIT and a new error as a due ERR, and the view then sets these fields.
+The data path forms ``dec_nxt`` itself from the tag pipeline's registered early decision (``i_decide_pre``), its outcome
+class (``i_decide_class``) and the MSHR view, as ``cht_pkg::dec_final`` defines it. Only the command of a NEW or REPLAY
+depends on the view, and only in four fields, so the command is decoded from the early decision with a lookup hit taken
+as a due HIT and a new error as a due ERR, and the view then sets these fields.
 
 ================ ================================== ================================================================
 Command field    Set from                           Rule
@@ -750,21 +750,21 @@ Address restoration
 ~~~~~~~~~~~~~~~~~~~
 
 A victim's line address is ``{tag, set ^ salt_right[bank][e] ^ H(tag, salt_left[bank][e])}`` with ``e`` the victim's own
-epoch bit. No index is stored. The data path loads its own copy of the early decision's bank, set, victim and line at the
-same edge as ``dec``, and the restoration hasher works from that copy in stage 6 of the evicting op, so the restored
+epoch bit. No index is stored. The data path loads its own copy of the early decision's bank, set, victim and line at
+the same edge as ``dec``, and the restoration hasher works from that copy in stage 6 of the evicting op, so the restored
 line leaves the unit from its own registers. The victim registers load only for a FILL or WALK that writes a dirty
 victim back, and hold otherwise (a FILL_RETRY loads nothing).
 
 Writeback buffer
 ~~~~~~~~~~~~~~~~
 
-Every downstream write leaves through the ``WB_ENTRIES`` (8) writeback entries. An entry is reserved when a FILL or
-WALK issues and is allocated, or released, in stage 6 of that op. A FILL_RETRY releases it. The restored line is computed in the same cycle and
-announced combinationally as ``wb_set``, and the MSHR file compares it with every live entry, including one allocated at
-that edge. A request to the victim's line that decides before the evicting op still finds the line in the cache, so no
-miss on the line can decide while its writeback is unannounced. ``AWID`` is the entry index, the burst is
-two beats, INCR, every strobe set. A writeback waits for the B response of an older writeback of the same line before its
-AW is sent. An error response loses the line, and its address is captured for the registers.
+Every downstream write leaves through the ``WB_ENTRIES`` (8) writeback entries. An entry is reserved when a FILL or WALK
+issues and is allocated, or released, in stage 6 of that op. A FILL_RETRY releases it. The restored line is computed in
+the same cycle and announced combinationally as ``wb_set``, and the MSHR file compares it with every live entry,
+including one allocated at that edge. A request to the victim's line that decides before the evicting op still finds the
+line in the cache, so no miss on the line can decide while its writeback is unannounced. ``AWID`` is the entry index,
+the burst is two beats, INCR, every strobe set. A writeback waits for the B response of an older writeback of the same
+line before its AW is sent. An error response loses the line, and its address is captured for the registers.
 
 Downstream reads return into the fill buffer by ``RID``. Beats of different IDs may interleave.
 

@@ -107,19 +107,28 @@ Seven points are excluded, each pairing a re-key phase with an op that the phase
 The fixes of DR-3 and PM-2 remove the situations they were found in, so their points cover the condition each fix acts
 on, and the command slot rule has a point of its own.
 
-============================================ ==================================================== =============================
-Point                                        Condition                                            Hit by
-============================================ ==================================================== =============================
+============================================ ==================================================== ====================================
+Point                                        Condition                                            Hit at the default build by
+============================================ ==================================================== ====================================
 ``c_dr3_fill_held_for_writeback_response``   an MSHR entry waits for its FILL (FILLQ) while a     ``evict_full_write``,
-                                             writeback of its line waits for its B                ``evict_fullwrite_evict_ooo``
-``c_pm2_fill_withheld_for_decide_op``        an entry requests its FILL while the decide stage    ``murphi_fillq_merge_full``
-                                             holds a NEW or REPLAY op to its line, so the request
-                                             is withheld
-``c_tr1_new_hit_and_target_take_last_slots`` a NEW op issues in the cycle of a target command,    none yet
+                                             writeback of its line waits for its B                ``evict_fullwrite_evict_ooo``,
+                                                                                                  ``random_errors``, ``random_rekey``,
+                                                                                                  ``rekey_random``
+``c_pm2_fill_withheld_for_decide_op``        an entry requests its FILL while the decide stage    ``murphi_fillq_merge_full``,
+                                             holds a NEW or REPLAY op to its line, so the request ``race_evict``, ``random``,
+                                             is withheld                                          ``random_hot``, ``random_stress``
+                                                                                                  and 15 others
+``c_tr1_new_hit_and_target_take_last_slots`` a NEW op issues in the cycle of a target command,    none
                                              the two take the last free command slots while a
                                              read-merge-write is at the queue head, and the op is
                                              decided HIT or HIT_HOLD
-============================================ ==================================================== =============================
+============================================ ==================================================== ====================================
+
+``c_tr1_new_hit_and_target_take_last_slots`` cannot be reached while target service waits for five free command slots,
+because the count then stays at three or more when a target command arrives. Target service that may take the last slot
+makes it reachable. A test must then keep a read-merge-write at the queue head (partial writes that hit one cached
+line, each holding the next for three cycles), keep NEW read hits to other cached lines arriving every cycle, and let
+the fill data of a miss with several merged targets arrive meanwhile, so that target commands follow one another.
 
 Protocol monitor
 ----------------
