@@ -107,28 +107,31 @@ Seven points are excluded, each pairing a re-key phase with an op that the phase
 The fixes of DR-3 and PM-2 remove the situations they were found in, so their points cover the condition each fix acts
 on, and the command slot rule has a point of its own.
 
-============================================ ==================================================== ====================================
-Point                                        Condition                                            Hit at the default build by
-============================================ ==================================================== ====================================
-``c_dr3_fill_held_for_writeback_response``   an MSHR entry waits for its FILL (FILLQ) while a     ``evict_full_write``,
-                                             writeback of its line waits for its B                ``evict_fullwrite_evict_ooo``,
-                                                                                                  ``random_errors``, ``random_rekey``,
-                                                                                                  ``rekey_random``
-``c_pm2_fill_withheld_for_decide_op``        an entry requests its FILL while the decide stage    ``murphi_fillq_merge_full``,
-                                             holds a NEW or REPLAY op to its line, so the request ``race_evict``, ``random``,
-                                             is withheld                                          ``random_hot``, ``random_stress``
-                                                                                                  and 15 others
-``c_tr1_new_hit_and_target_take_last_slots`` a NEW op issues in the cycle of a target command,    none
-                                             the two take the last free command slots while a
-                                             read-merge-write is at the queue head, and the op is
-                                             decided HIT or HIT_HOLD
-============================================ ==================================================== ====================================
+============================================ ===================================================== ====================================
+Point                                        Condition                                             Hit at the default build by
+============================================ ===================================================== ====================================
+``c_dr3_fill_held_for_writeback_response``   an MSHR entry waits for its FILL (FILLQ) while a      ``evict_full_write``,
+                                             writeback of its line waits for its B                 ``evict_fullwrite_evict_ooo``,
+                                                                                                   ``random_errors``, ``random_rekey``,
+                                                                                                   ``rekey_random``
+``c_pm2_fill_withheld_for_decide_op``        an entry requests its FILL while the decide stage     ``murphi_fillq_merge_full``,
+                                             holds a NEW or REPLAY op to its line, so the request  ``race_evict``, ``random``,
+                                             is withheld                                           ``random_hot``, ``random_stress``
+                                                                                                   and 15 others
+``c_tr1_new_hit_and_target_take_last_slots`` a target command takes the last free command slot in  none
+                                             the cycle after a NEW op issued, while a
+                                             read-merge-write is at the queue head, and the NEW op
+                                             is decided HIT or HIT_HOLD
+============================================ ===================================================== ====================================
 
 ``c_tr1_new_hit_and_target_take_last_slots`` cannot be reached while target service waits for five free command slots,
 because the count then stays at three or more when a target command arrives. Target service that may take the last slot
-makes it reachable. A test must then keep a read-merge-write at the queue head (partial writes that hit one cached
-line, each holding the next for three cycles), keep NEW read hits to other cached lines arriving every cycle, and let
-the fill data of a miss with several merged targets arrive meanwhile, so that target commands follow one another.
+makes it reachable. A NEW op and a target command that arrive in the same cycle still leave one slot, because the
+arbiter keeps two after every reservation in flight, so the point takes the last slot in the cycle after the issue. The
+arbiter's grant and the service pick must then be made in the same cycle, which needs two slots returned at once. A test
+reaches it with three domains and a miss with eight merged read targets: while the miss's fill data arrives, two domains
+send partial writes that all hit one cached line, so that each read-merge-write holds the next at the queue head, and a
+third domain sends reads of lines that are not cached, whose decisions need no command.
 
 Protocol monitor
 ----------------

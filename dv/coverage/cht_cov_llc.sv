@@ -158,6 +158,8 @@ module cht_cov_llc
   // ops issued and not yet decided, and one op marked among them
   logic       [FLIGHT_BITS-1:0]      undecided_r;
   logic                              new_grant_r;
+  logic                              new_issue_r;
+  logic       [FLIGHT_BITS-1:0]      new_ahead_r;
   logic                              last_slots;
   logic                              mark_r;
   logic       [FLIGHT_BITS-1:0]      mark_ahead_r;
@@ -344,9 +346,10 @@ module cht_cov_llc
         && u_mshr.g_entry[e].u_entry.o_hazard;
   end
 
-  // A new op issued in the same cycle as a target command, the two taking the last command
-  // slots, is followed to its decision. Decisions come in issue order.
-  assign last_slots = i_dq_issue && new_grant_r && i_mcmd_valid && i_dq_free_nxt == '0
+  // The arbiter leaves two slots after every reservation in flight, so a new op and a target
+  // command that arrive together leave one. The last slot goes to a target command in the cycle
+  // after the new op's issue, and that op is followed to its decision, which comes in issue order.
+  assign last_slots = new_issue_r && i_mcmd_valid && !i_dq_issue && i_dq_free_nxt == '0
       && i_dq_head_merge;
   assign mark_decided = mark_r && i_decide_valid && mark_ahead_r == '0;
 
@@ -354,11 +357,15 @@ module cht_cov_llc
     if (!i_rst_n) begin
       undecided_r  <= '0;
       new_grant_r  <= 1'b0;
+      new_issue_r  <= 1'b0;
+      new_ahead_r  <= '0;
       mark_r       <= 1'b0;
       mark_ahead_r <= '0;
     end else begin
       undecided_r <= undecided_r + FLIGHT_BITS'(i_dq_issue) - FLIGHT_BITS'(i_decide_valid);
       new_grant_r <= i_new_issue;
+      new_issue_r <= i_dq_issue && new_grant_r;
+      new_ahead_r <= undecided_r - FLIGHT_BITS'(i_decide_valid);
       if (mark_r) begin
         if (mark_decided) begin
           mark_r <= 1'b0;
@@ -367,7 +374,7 @@ module cht_cov_llc
         end
       end else if (last_slots) begin
         mark_r       <= 1'b1;
-        mark_ahead_r <= undecided_r - FLIGHT_BITS'(i_decide_valid);
+        mark_ahead_r <= new_ahead_r - FLIGHT_BITS'(i_decide_valid);
       end
     end
   end
