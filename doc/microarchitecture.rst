@@ -192,7 +192,7 @@ Cycle   Stage     Work
 4       compare   RAM outputs with bypass, R x WAYS compare, MSHR line and WAIT CAM; rows and hit vector
                   corrected for the decision one ahead, hit position, allocation, walk and probe results; the
                   early decision, the row to write, the occupancy change and the CAM results registered; the
-                  choice LFSR advances for a FILL
+                  choice LFSR advances for a FILL that is not retried
 5       decide    early decision combined with the MSHR view into ``decision_nxt``; MSHR entries, order
                   tickets and the occupancy change update at the end of this cycle, and the decision is
                   registered in ``decision_r``
@@ -240,8 +240,12 @@ Resource      Condition to reserve
 R queue       ``r_free > o_rsv_r``
 B queue       ``b_free > o_rsv_b``
 writeback     ``wb_free > o_rsv_wb``
-data command  ``dq_free > o_issue``
+data command  ``dq_free >= o_issue + i_mshr_dq_rsv + 2``
 ============= ============================================================================
+
+Target service in the MSHR file may take the last command slot. An op therefore issues only while two slots remain
+after every command reservation that ``dq_free`` does not show yet, the arbiter's own and those of the MSHR file's pick
+and command registers (``i_mshr_dq_rsv``), so no slot is booked twice.
 
 The MSHR file reserves response space for target service only when the free count is at least 3 in the cycle of the
 reservation. That covers its own reservation, an arbiter reservation in the same cycle and the arbiter reservation still
@@ -254,12 +258,16 @@ cycle. The service then reserves from a register. The decision of stage 5 reache
 through registers (MSHR entry state, credit counts and the admission counters).
 
 No op issues while ``i_hold`` is set. No op issues in the cycle three after a FILL, because the FILL writes its tag row
-in that op's read cycle and the tag banks have one port. A miss costs three issue slots (its lookup, its FILL and that
-bubble), four during a re-key walk (one more for PROBE_OLD).
+in that op's read cycle and the tag banks have one port. The bubble is also taken after a retried pass, whose retry is
+known only in its compare stage. A miss costs three issue slots (its lookup, its FILL and that bubble), four during a
+re-key walk (one more for PROBE_OLD), and three more when its FILL is retried (the first pass, its bubble and an empty
+slot).
 
-A FILL never issues in the cycle after a NEW. The FILL allocates in its compare stage, while the NEW is decided, and
-whether a NEW hit writes its row (PLRU and dirty bits) depends on the MSHR view of that cycle. The slot is given to a
-WALK or left empty, and no NEW may take it, so the FILL issues in the next slot.
+A FILL may issue in any slot, also right after a NEW. A FILL whose ``retried`` flag is set issues only into a slot that
+follows an empty one (``o_issue`` low). Behind a grant its slot is left empty, and only a starved WALK may take it, so
+the FILL goes in the next open slot. A slot left empty for it does not count toward a WALK's starvation, so a WALK cannot
+become starved just as that slot comes up. A retried FILL that has its writeback entry and open slots is therefore
+passed over at most twice: once by a starved WALK and once by the empty slot it needs.
 
 A grant is given in the cycle of the request and takes it in that cycle, because a NEW must not lose a cycle on the
 read hit path. Each requester may assume the following:
@@ -268,7 +276,7 @@ read hit path. Each requester may assume the following:
 Port                Rule
 =================== ================================================================================================
 ``o_new_issue``     asserted only with ``i_new_valid``
-``o_fill_issue``    asserted only with ``i_fill_valid``, never in the cycle after ``o_new_issue``
+``o_fill_issue``    asserted only with ``i_fill_valid``, and with ``i_fill_op.retried`` only while ``o_issue`` is low
 ``o_replay_issue``  asserted only with ``i_replay_valid``
 ``o_walk_issue``    asserted only with ``i_walk_valid``, at the latest after ``WALK_STARVE_SLOTS`` other grants
 =================== ================================================================================================
@@ -288,11 +296,12 @@ so no op waits for a tag, valid, dirty or PLRU change of another, and a stream o
 ============= ================================= ===================================================================
 Op ahead by   Its write                         Seen by
 ============= ================================= ===================================================================
-1 cycle       decided in this op's compare      compare stage, for the early decision: the row written by the op
-              cycle, written in its decide      ahead replaces the bank's state row when bank and set match, the
-              cycle                             way a FILL installs is patched, hit bits are masked with the
-                                                corrected valid bits, and the way a FILL installs hits when the
-                                                FILL's line equals this op's line; decide stage, for this op's own
+1 cycle       decided in this op's compare      compare stage, for the hit, probe and walk results: the row written
+              cycle, written in its decide      by the op ahead replaces the bank's state row when bank and set
+              cycle                             match, the way a FILL installs is patched, hit bits are masked with
+                                                the corrected valid bits, and the way a FILL installs hits when the
+                                                FILL's line equals this op's line; not for the allocation, which
+                                                retries instead (see FILL retry); decide stage, for this op's own
                                                 write: the registered state row is replaced by the written row
 2 cycles      written in this op's compare      compare stage: the ``decision_r`` state row replaces the RAM
               cycle                             output, and the way a FILL installs is patched
@@ -310,15 +319,18 @@ supplies the tag row a FILL writes and the victim of a FILL or WALK.
 
 The op one ahead is decided in the same cycle as this op's early decision. Its written rows do not depend on the MSHR
 view, only the write enable of a NEW hit does (a NEW that waits writes nothing), so the compare stage folds in every
-write of the op ahead except that of a NEW. That write changes only PLRU and dirty bits, which matter to the allocation
-alone, and the arbiter keeps a FILL from following a NEW. The decide stage's own row for the state write still takes the
-exact write of the op ahead, through a match registered from ``decision_nxt``.
+write of the op ahead except that of a NEW. That write changes only the PLRU bits and the dirty bit of the way the NEW
+hits, which is a way of the current epoch. No hit, probe or walk result of the op behind depends on them, and the
+allocation does not read the op ahead at all. The decide stage's own row for the state write still takes the exact
+write of the op ahead, through a match registered from ``decision_nxt``.
 
 The epoch, the way masks and the occupancy caps are used a cycle after their source registers. The epoch changes only
-while the pipeline is empty, and an op granted in that cycle hashes a cycle later with the new value. A new mask or cap
-applies from the second cycle after its APB write. The occupancy counters lag the allocation by two ops, and the cap
-check adds the changes of both ops back. The victim tag leaves on ``o_dec_nxt`` because the data path registers the
-victim's salt and tag from it to restore the address at the decision register's edge.
+while the pipeline is empty, and an op granted in that cycle hashes a cycle later with the new value. A new mask
+applies from the second cycle after its APB write and a new cap from the third, because the allocator registers the
+headroom under each cap (cap minus count) with its counters. The occupancy counters lag the allocation by two ops, and
+the cap check adds the changes of both ops back from registers, that of the op two ahead from the allocator's own and
+that of the op one ahead from the early-decision registers. The victim tag leaves in the registered early decision
+(``o_decide_pre``), from which the data path takes the victim's salt and tag to restore the address.
 
 Decisions
 ~~~~~~~~~
@@ -326,9 +338,11 @@ Decisions
 The compare stage forms an early decision from the corrected hit vector and the op, with every field that does not
 depend on the MSHR view (hit position, set, allocation, victim, walk and probe results). The decide stage takes it
 from a register and chooses only the kind, entry, ticket, target and wait fields of a NEW or REPLAY from the MSHR view
-(``mshr_view_t``), so ``decision_nxt`` is a shallow mux behind registers and the view. The view still passes to
-``o_dec_nxt`` within the cycle, which the unit budget (input and output at half the period) leaves no time for. A way
-hits when it is valid, its tag matches and its epoch bit equals the epoch searched. At most one way hits.
+(``mshr_view_t``), so ``decision_nxt`` is a shallow mux behind registers and the view. The early decision and its
+outcome class also leave the tag pipeline from their registers (``o_decide_pre``, ``o_decide_class``). The MSHR file and
+the data path form the same decision from them and their own view with ``cht_pkg::dec_final``, so the view never passes
+through the tag pipeline into another unit. A way hits when it is valid, its tag matches and its epoch bit equals the
+epoch searched. At most one way hits.
 
 =============== ====================================================== =============================================
 Op              Condition                                              Decision
@@ -339,6 +353,7 @@ NEW, REPLAY     hit                                                    HIT if du
 NEW, REPLAY     miss, line entry accepts targets                       MISS_MERGE
 NEW, REPLAY     miss, line entry full or its FILL issued               WAIT on the line entry
 NEW, REPLAY     miss, no line entry                                    MISS_ALLOC
+FILL            the op at the decide stage may write a candidate row   FILL_RETRY (see FILL retry)
 FILL            allocator finds a way                                  FILL (victim written back if dirty)
 FILL            no eligible way                                        FILL_BYPASS (line written back if dirty,
                                                                        carried in ``line_dirty``)
@@ -349,6 +364,42 @@ WALK            --                                                     WALK (see
 
 ``due`` means the request's order ticket is the next to respond for its ID. A REPLAY of a WAIT entry does not check for
 WAIT entries of its own line, because it is the oldest of them when it replays.
+
+FILL retry
+~~~~~~~~~~
+
+The allocator reads the candidate rows as the compare stage has them, with the writes of the ops two and three ahead,
+which come from registers. It does not read the write of the op one ahead. That write is formed in the decide stage in
+the same cycle, and passing it into the allocation would close a loop from the early-decision register back into itself.
+A FILL whose candidate rows include the row that the op at the decide stage may write is therefore retried, never held
+in place, so every bypass keeps its stage distance.
+
+The op ahead may write its row when it is a NEW or REPLAY that hits, a FILL that allocates, a PROBE_OLD that hits or a
+WALK that invalidates a way. A NEW hit counts even when the MSHR view then makes it wait, because the view arrives too
+late for the check. Only FILLs are retried, and only behind a write to one of their own rows, so random hit streams keep
+their rate, and a hit stream to one line keeps its full rate because hits do not allocate.
+
+=========================== ==========================================================================================
+Item                        Retried pass
+=========================== ==========================================================================================
+decision                    FILL_RETRY, ``entry`` and ``src_entry`` the FILL's MSHR entry, ``victim_valid`` and
+                            ``victim_dirty`` clear
+tag and state banks         not written
+choice LFSR                 not advanced, so the second pass draws the same bank
+occupancy                   unchanged
+writeback entry             reserved at issue, returned by the data path, which decodes FILL_RETRY as no command
+data command slot           reserved at issue, returned as for every decision without a command
+MSHR entry                  offers its FILL again with ``retried`` set, keeping its targets, tickets and fill data
+=========================== ==========================================================================================
+
+The arbiter issues a FILL with ``retried`` set only into a slot that follows an empty one (see Arbiter). The op at that
+pass's decide stage is then empty, so the second pass always allocates or bypasses and never retries.
+
+A WALK or PROBE_OLD at the decide stage that clears a way in one of a FILL's candidate rows retries the FILL like any
+other write, because the allocation has to see the cleared way. Neither op is retried itself, since a WALK or
+PROBE_OLD behind any op takes that op's write through the compare-stage bypass. A starved WALK still goes ahead of a
+retried FILL. The slot behind the WALK is then left empty for the FILL, and because a slot left empty does not count
+toward starvation, no second WALK can become starved before the FILL issues.
 
 Same-ID order
 -------------

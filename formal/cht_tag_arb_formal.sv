@@ -8,6 +8,7 @@ module cht_tag_arb_formal
     input logic                              i_new_valid,
     input req_t                              i_new_req,
     input logic                              i_fill_valid,
+    input logic                              i_fill_retried,
     input logic                              i_replay_valid,
     input mshr_op_t                          i_replay_op,
     input logic                              i_replay_is_probe,
@@ -15,6 +16,7 @@ module cht_tag_arb_formal
     input logic     [$clog2(RQ_LINES+1)-1:0] i_r_free,
     input logic     [$clog2(BQ_DEPTH+1)-1:0] i_b_free,
     input logic     [$clog2(DQ_DEPTH+1)-1:0] i_dq_free,
+    input logic     [                   1:0] i_mshr_dq_rsv,
     input logic     [             WB_BITS:0] i_wb_free
 );
 
@@ -46,6 +48,7 @@ module cht_tag_arb_formal
       .i_new_req        (i_new_req),
       .o_new_issue      (new_issue),
       .i_fill_valid     (i_fill_valid),
+      .i_fill_retried   (i_fill_retried),
       .o_fill_issue     (fill_issue),
       .i_replay_valid   (i_replay_valid),
       .i_replay_op      (i_replay_op),
@@ -56,6 +59,7 @@ module cht_tag_arb_formal
       .i_r_free         (i_r_free),
       .i_b_free         (i_b_free),
       .i_dq_free        (i_dq_free),
+      .i_mshr_dq_rsv    (i_mshr_dq_rsv),
       .i_wb_free        (i_wb_free),
       .o_grant          (grant),
       .o_issue          (issue),

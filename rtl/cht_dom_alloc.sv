@@ -6,7 +6,7 @@ module cht_dom_alloc
     input  logic                                   i_fill_valid,
     input  owner_t                                 i_domain,
     input  bank_t                                  i_bank_draw,
-    input  tag_entry_t [      R-1:0][    WAYS-1:0] i_tags,
+    input  tag_meta_t  [      R-1:0][    WAYS-1:0] i_meta,
     input  state_row_t [      R-1:0]               i_states,
     input  way_mask_t  [DOMAINS-1:0]               i_way_mask,
     input  logic       [DOMAINS-1:0][OCC_BITS-1:0] i_occ_cap,
@@ -15,7 +15,6 @@ module cht_dom_alloc
     output way_t                                   o_way,
     output logic                                   o_victim_valid,
     output logic                                   o_victim_dirty,
-    output tag_entry_t                             o_victim,
     input  logic                                   i_inc_valid,
     input  owner_t                                 i_inc_owner,
     input  logic       [DOMAINS-1:0][  WAY_BITS:0] i_dec_count,
@@ -68,10 +67,20 @@ module cht_dom_alloc
 
   assign o_occupancy = occ_r;
 
-  // cap check with the pending changes, the wide difference taken from registers only
+  // headroom under the cap, registered with the counters
+  // The cap is taken at the same edge as the count, so a new cap applies a cycle later than the
+  // mask, from the third cycle after its APB write.
+  logic signed [OCC_BITS:0] headroom_r[DOMAINS];
+
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < DOMAINS; d++) begin
+      headroom_r[d] <= signed'({1'b0, i_occ_cap[d]}) - signed'({1'b0, occ_nxt[d]});
+    end
+  end
+
+  // cap check with the pending changes, from registers only
   // The pending change lies between -2 * WAYS and +2, so a headroom outside that range decides
   // alone and otherwise only its low bits are compared with the change.
-  logic signed [    OCC_BITS:0] headroom    [DOMAINS];
   logic signed [DELTA_BITS-1:0] delta       [DOMAINS];
   logic        [   DOMAINS-1:0] room_left;
   logic        [   DOMAINS-1:0] over_cap;
@@ -79,13 +88,12 @@ module cht_dom_alloc
 
   always_comb begin
     for (int d = 0; d < DOMAINS; d++) begin
-      headroom[d] = signed'({1'b0, i_occ_cap[d]}) - signed'({1'b0, occ_r[d]});
       delta[d] = signed'(DELTA_BITS'(inc_r[d])) - signed'(DELTA_BITS'(dec_r[d])) +
           signed'(DELTA_BITS'(inc_hot[d])) - signed'(DELTA_BITS'(i_dec_count[d]));
-      room_left[d] = headroom[d] > (OCC_BITS + 1)'(signed'(2));
-      over_cap[d] = headroom[d] <= -(OCC_BITS + 1)'(signed'(2 * WAYS));
+      room_left[d] = headroom_r[d] > (OCC_BITS + 1)'(signed'(2));
+      over_cap[d] = headroom_r[d] <= -(OCC_BITS + 1)'(signed'(2 * WAYS));
       cap_reached[d] = over_cap[d] ||
-          (!room_left[d] && delta[d] >= signed'(headroom[d][DELTA_BITS-1:0]));
+          (!room_left[d] && delta[d] >= signed'(headroom_r[d][DELTA_BITS-1:0]));
     end
   end
 
@@ -104,13 +112,12 @@ module cht_dom_alloc
     end
   end
 
-  // per bank candidates, each with its victim so the bank choice is the last mux
-  way_mask_t  [R-1:0] own;
-  logic       [R-1:0] own_any;
-  way_t       [R-1:0] pick_way;
-  tag_entry_t [R-1:0] pick_victim;
-  logic       [R-1:0] pick_valid;
-  logic       [R-1:0] pick_dirty;
+  // per bank candidates, so the bank choice is the last mux
+  way_mask_t [R-1:0] own;
+  logic      [R-1:0] own_any;
+  way_t      [R-1:0] pick_way;
+  logic      [R-1:0] pick_valid;
+  logic      [R-1:0] pick_dirty;
 
   for (genvar r = 0; r < R; r++) begin : g_bank
     way_mask_t invalid;
@@ -118,7 +125,7 @@ module cht_dom_alloc
     way_t      own_way;
 
     for (genvar w = 0; w < WAYS; w++) begin : g_way
-      assign own[r][w] = eligible[w] & i_states[r].valid[w] & (i_tags[r][w].owner == i_domain);
+      assign own[r][w] = eligible[w] & i_states[r].valid[w] & (i_meta[r][w].owner == i_domain);
     end
 
     assign invalid = eligible & ~i_states[r].valid;
@@ -126,7 +133,6 @@ module cht_dom_alloc
     assign free_way = (|invalid) ? first_way(invalid) : plru_victim(i_states[r].plru, eligible);
     assign own_way = plru_victim(i_states[r].plru, own[r]);
     assign pick_way[r] = at_cap ? own_way : free_way;
-    assign pick_victim[r] = i_tags[r][pick_way[r]];
     assign pick_valid[r] = i_states[r].valid[pick_way[r]];
     assign pick_dirty[r] = i_states[r].dirty[pick_way[r]];
   end
@@ -163,14 +169,12 @@ module cht_dom_alloc
   always_comb begin
     o_bank         = '0;
     o_way          = '0;
-    o_victim       = '0;
     o_victim_valid = 1'b0;
     o_victim_dirty = 1'b0;
     for (int r = 0; r < R; r++) begin
       if (bank_hot[r]) begin
         o_bank         = bank_t'(r);
         o_way          = pick_way[r];
-        o_victim       = pick_victim[r];
         o_victim_valid = o_alloc && pick_valid[r];
         o_victim_dirty = o_alloc && pick_valid[r] && pick_dirty[r];
       end
@@ -180,6 +184,17 @@ module cht_dom_alloc
 `ifndef SYNTHESIS
   logic [DOMAINS-1:0][SUM_BITS-1:0] occ_wide;
   logic [DOMAINS-1:0][SUM_BITS-1:0] pending_wide;
+  logic [DOMAINS-1:0][OCC_BITS-1:0] occ_cap_r;
+  logic                             cap_known_r;
+
+  always_ff @(posedge i_clk) begin
+    occ_cap_r <= i_occ_cap;
+    if (!i_rst_n) begin
+      cap_known_r <= 1'b0;
+    end else begin
+      cap_known_r <= 1'b1;
+    end
+  end
 
   always_comb begin
     for (int d = 0; d < DOMAINS; d++) begin
@@ -199,7 +214,8 @@ module cht_dom_alloc
       pending_wide[d] >= SUM_BITS'(i_dec_count[d]));
     a_cap_sees_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cap_reached[d] == (pending_wide[d] - SUM_BITS'(i_dec_count[d]) >= SUM_BITS'(i_occ_cap[d])));
+      cap_known_r |->
+        (cap_reached[d] == (pending_wide[d] - SUM_BITS'(i_dec_count[d]) >= SUM_BITS'(occ_cap_r[d]))));
     a_within_lines :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r[d] <= OCC_BITS'(LINES));
   end
@@ -216,7 +232,7 @@ module cht_dom_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc |-> eligible[o_way]);
   a_cap_evicts_own :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_alloc && at_cap |-> o_victim_valid && o_victim.owner == i_domain);
+    o_alloc && at_cap |-> o_victim_valid && (i_meta[o_bank][o_way].owner == i_domain));
 `endif
 
 endmodule

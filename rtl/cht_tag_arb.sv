@@ -58,8 +58,7 @@ module cht_tag_arb
   logic                   rsv_r_r;
   logic                   rsv_b_r;
   logic                   rsv_wb_r;
-  logic                   new_r;
-  logic                   fill_held;
+  logic                   fill_wait;
 
   // reservations
   // The credit counts take the reservations a cycle late, so each check also covers the one
@@ -73,16 +72,15 @@ module cht_tag_arb
        (DQ_FREE_BITS + 1)'(i_mshr_dq_rsv) + (DQ_FREE_BITS + 1)'(2));
   assign new_ok = i_new_valid && (i_new_req.is_write ? b_ok : r_ok);
   assign replay_ok = i_replay_valid && (i_replay_is_probe || (i_replay_op.req.is_write ? b_ok : r_ok));
-  // A retried fill goes only into a slot behind an empty one, where no op ahead writes its rows.
-  assign fill_ok = i_fill_valid && (!i_fill_retried || !issue_r) &&
-      (i_wb_free > (WB_BITS + 1)'(rsv_wb_r));
   assign walk_ok = i_walk_valid && (i_wb_free > (WB_BITS + 1)'(rsv_wb_r));
   assign walk_starved = (starve_r == STARVE_BITS'(WALK_STARVE_SLOTS));
 
-  // The early decision of a fill cannot see the state write of a new op decided in the same
-  // cycle, so a fill never follows a new op directly. The slot is left to a walk or empty rather
-  // than given to another new op, so the fill goes next.
-  assign fill_held = fill_ok && new_r;
+  // A retried fill goes only into a slot behind an empty one, where no op ahead writes its rows.
+  // Behind a grant its slot is left empty, not given to another op, so the fill goes next.
+  assign fill_ok = i_fill_valid && (i_wb_free > (WB_BITS + 1)'(rsv_wb_r)) &&
+      (!i_fill_retried || !issue_r);
+  assign fill_wait = i_fill_valid && (i_wb_free > (WB_BITS + 1)'(rsv_wb_r)) && i_fill_retried &&
+      issue_r;
 
   // priority
   always_comb begin
@@ -93,16 +91,16 @@ module cht_tag_arb
     if (slot_open) begin
       if (walk_ok && walk_starved) begin
         o_walk_issue = 1'b1;
-      end else if (fill_held) begin
-        o_walk_issue = walk_ok;
       end else if (fill_ok) begin
         o_fill_issue = 1'b1;
-      end else if (replay_ok) begin
-        o_replay_issue = 1'b1;
-      end else if (new_ok) begin
-        o_new_issue = 1'b1;
-      end else if (walk_ok) begin
-        o_walk_issue = 1'b1;
+      end else if (!fill_wait) begin
+        if (replay_ok) begin
+          o_replay_issue = 1'b1;
+        end else if (new_ok) begin
+          o_new_issue = 1'b1;
+        end else if (walk_ok) begin
+          o_walk_issue = 1'b1;
+        end
       end
     end
   end
@@ -123,13 +121,11 @@ module cht_tag_arb
       rsv_r_r  <= 1'b0;
       rsv_b_r  <= 1'b0;
       rsv_wb_r <= 1'b0;
-      new_r    <= 1'b0;
     end else begin
       issue_r  <= o_grant;
       rsv_r_r  <= rsv_r;
       rsv_b_r  <= rsv_b;
       rsv_wb_r <= rsv_wb;
-      new_r    <= o_new_issue;
     end
   end
 
@@ -141,12 +137,14 @@ module cht_tag_arb
   // walk starvation
   // Every open slot counts, also one the walk could not take for want of a writeback entry,
   // because fills would otherwise take each entry as it frees and hold the walk back for good.
+  // A slot left empty for a retried fill does not count, so the walk cannot become starved just
+  // as that fill's slot comes up.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       starve_r <= '0;
     end else if (!i_walk_valid || o_walk_issue) begin
       starve_r <= '0;
-    end else if (slot_open && !walk_starved) begin
+    end else if (slot_open && !walk_starved && !fill_wait) begin
       starve_r <= starve_r + 1'b1;
     end
   end
@@ -177,8 +175,12 @@ module cht_tag_arb
   a_starved_walk_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (walk_starved && walk_ok && o_grant) |-> o_walk_issue);
-  a_no_fill_after_new :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_new_issue |=> !o_fill_issue);
+  a_retried_fill_behind_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_fill_issue && i_fill_retried) |-> !issue_r);
+  a_retried_fill_slot_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_wait |-> (!o_grant || (o_walk_issue && walk_starved)));
   a_starved_walk_before_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (walk_starved && i_walk_valid) |-> !o_fill_issue);

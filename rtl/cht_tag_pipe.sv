@@ -122,6 +122,8 @@ module cht_tag_pipe
 
   // early decision of the compare stage
   logic                                         fill_compare;
+  logic                                         fill_retry;
+  logic                                         ahead_writes;
   bank_t                                        bank_draw;
   dec_t                                         pre;
   logic                                         pre_new;
@@ -405,14 +407,17 @@ module cht_tag_pipe
   assign o_decide_op = decide_op_r;
 
   // early decision
+  // A new hit counts as a write of its row even when the MSHR view makes it wait, because the
+  // view arrives too late for the retry check.
   assign fill_compare = compare_valid_r && (compare_op_r.op == OP_FILL);
+  assign ahead_writes = decide_valid_r && (dec_state_we_early || decide_lookup_hit_r);
 
   cht_tag_lfsr u_lfsr (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_load   (i_lfsr_load),
       .i_seed   (i_lfsr_seed),
-      .i_advance(fill_compare),
+      .i_advance(fill_compare && !fill_retry),
       .o_draw   (bank_draw)
   );
 
@@ -441,6 +446,7 @@ module cht_tag_pipe
       .i_hit            (compare_hit),
       .i_same_line      (compare_same_line),
       .i_ahead_valid    (decide_valid_r),
+      .i_ahead_writes   (ahead_writes),
       .i_ahead_state_we (dec_state_we_early),
       .i_ahead_tag_we   (dec_tag_we),
       .i_ahead_bank     (decide_pre_r.bank),
@@ -456,6 +462,7 @@ module cht_tag_pipe
       .i_occ_cap        (occ_cap_r),
       .o_occupancy      (o_occupancy),
       .o_pre            (pre),
+      .o_retry          (fill_retry),
       .o_new            (pre_new),
       .o_new_error      (pre_new_error),
       .o_new_fresh      (pre_new_fresh),
@@ -577,10 +584,39 @@ module cht_tag_pipe
   a_epoch_flip_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_epoch != epoch_r) |-> o_idle);
 
-  // a new op's view-dependent write is not seen by the early decision of the op behind it
-  a_no_fill_behind_new :
+  // retried fills, followed down the pipeline from the grant
+  logic  read_retried_r;
+  logic  compare_retried_r;
+  logic  decide_retried_r;
+  logic  keep_draw_r;
+  bank_t draw_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_retried_r    <= 1'b0;
+      compare_retried_r <= 1'b0;
+      decide_retried_r  <= 1'b0;
+      keep_draw_r       <= 1'b0;
+    end else begin
+      read_retried_r    <= fill_grant_r && fill_op_r.retried;
+      compare_retried_r <= read_retried_r;
+      decide_retried_r  <= compare_retried_r;
+      keep_draw_r       <= fill_retry && !i_lfsr_load;
+    end
+    draw_r <= bank_draw;
+  end
+
+  a_retried_fill_allocates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_compare |-> !(decide_valid_r && (decide_op_r.op == OP_NEW)));
+    (decide_valid_r && decide_retried_r) |->
+      ((decide_op_r.op == OP_FILL) && (decide_pre_r.kind != DEC_FILL_RETRY)));
+  a_retry_only_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (decide_valid_r && (decide_pre_r.kind == DEC_FILL_RETRY)) |->
+      ((decide_op_r.op == OP_FILL) && (decide_pre_r.src_entry == decide_op_r.entry) &&
+       !decide_pre_r.victim_valid && !decide_inc_valid_r));
+  a_retry_keeps_draw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) keep_draw_r |-> (bank_draw == draw_r));
   a_pre_follows_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     decide_valid_r |-> (decide_pre_r.valid && (decide_pre_r.op == decide_op_r.op)));
@@ -596,6 +632,11 @@ module cht_tag_pipe
     a_ahead_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ahead_state_r[i] == (state_we_r && ahead_match));
+    // no fill allocates while the op one ahead writes one of its candidate rows
+    a_fill_alone_in_rows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (decide_valid_r && (decide_pre_r.kind inside {DEC_FILL, DEC_FILL_BYPASS})) |->
+        !((state_we_r || tag_we_r) && ahead_match));
 
 `ifndef CHT_ASAP7_MACROS
     // the rows seen at the decision equal the arrays with every older write applied

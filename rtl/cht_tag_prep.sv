@@ -18,6 +18,7 @@ module cht_tag_prep
     input  logic       [      R-1:0][    WAYS-1:0] i_hit,
     input  logic                                   i_same_line,
     input  logic                                   i_ahead_valid,
+    input  logic                                   i_ahead_writes,
     input  logic                                   i_ahead_state_we,
     input  logic                                   i_ahead_tag_we,
     input  bank_t                                  i_ahead_bank,
@@ -33,6 +34,7 @@ module cht_tag_prep
     input  logic       [DOMAINS-1:0][OCC_BITS-1:0] i_occ_cap,
     output logic       [DOMAINS-1:0][OCC_BITS-1:0] o_occupancy,
     output dec_t                                   o_pre,
+    output logic                                   o_retry,
     output logic                                   o_new,
     output logic                                   o_new_error,
     output logic                                   o_new_fresh,
@@ -51,7 +53,6 @@ module cht_tag_prep
   logic       [R-1:0][WAYS-1:0] ahead_patch;
   state_row_t [R-1:0]           states;
   tag_meta_t  [R-1:0][WAYS-1:0] meta;
-  tag_entry_t [R-1:0][WAYS-1:0] alloc_tags;
   logic       [R-1:0][WAYS-1:0] hit;
 
   for (genvar i = 0; i < R; i++) begin : g_bank
@@ -67,11 +68,6 @@ module cht_tag_prep
           '{epoch: i_ahead_entry.epoch, owner: i_ahead_entry.owner}
           : i_meta[i][w];
       assign hit[i][w] = ahead_patch[i][w] ? i_same_line : (i_hit[i][w] && states[i].valid[w]);
-      assign alloc_tags[i][w] = '{
-              tag: i_tags[i][w].tag,
-              epoch: meta[i][w].epoch,
-              owner: meta[i][w].owner
-          };
     end
   end
 
@@ -98,26 +94,27 @@ module cht_tag_prep
   assign hit_set = i_set[hit_bank];
 
   // allocation
-  logic fill;
-  logic alloc;
+  // A fill whose candidate rows include the row the op ahead may write is retried, so the
+  // allocator reads the rows without that op's write and stays off the decide stage.
+  logic  fill;
+  logic  retry;
+  logic  alloc;
   bank_t alloc_bank;
-  way_t alloc_way;
-  logic alloc_victim_valid;
-  logic alloc_victim_dirty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  tag_entry_t alloc_victim;
-  /* verilator lint_on UNUSEDSIGNAL */
+  way_t  alloc_way;
+  logic  alloc_victim_valid;
+  logic  alloc_victim_dirty;
 
-  assign fill = i_valid && (i_op.op == OP_FILL);
+  assign fill  = i_valid && (i_op.op == OP_FILL);
+  assign retry = fill && i_ahead_writes && (ahead_row != '0);
 
   cht_dom_alloc u_alloc (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_fill_valid  (fill),
+      .i_fill_valid  (fill && !retry),
       .i_domain      (i_op.req.domain),
       .i_bank_draw   (i_bank_draw),
-      .i_tags        (alloc_tags),
-      .i_states      (states),
+      .i_meta        (i_meta),
+      .i_states      (i_states),
       .i_way_mask    (i_way_mask),
       .i_occ_cap     (i_occ_cap),
       .o_alloc       (alloc),
@@ -125,7 +122,6 @@ module cht_tag_prep
       .o_way         (alloc_way),
       .o_victim_valid(alloc_victim_valid),
       .o_victim_dirty(alloc_victim_dirty),
-      .o_victim      (alloc_victim),
       .i_inc_valid   (i_ahead_inc_valid),
       .i_inc_owner   (i_ahead_inc_owner),
       .i_dec_count   (i_ahead_dec_count),
@@ -200,7 +196,7 @@ module cht_tag_prep
         o_pre.kind = DEC_HIT;
       end
       OP_FILL: begin
-        o_pre.kind         = alloc ? DEC_FILL : DEC_FILL_BYPASS;
+        o_pre.kind         = retry ? DEC_FILL_RETRY : (alloc ? DEC_FILL : DEC_FILL_BYPASS);
         o_pre.hit          = 1'b0;
         o_pre.bank         = alloc_bank;
         o_pre.set          = i_set[alloc_bank];
@@ -232,6 +228,8 @@ module cht_tag_prep
 
     o_pre.victim = o_row[victim_way];
   end
+
+  assign o_retry = retry;
 
   // outcome class of a lookup, for the choices made with the MSHR view
   logic lookup;
@@ -283,6 +281,14 @@ module cht_tag_prep
       (states[alloc_bank].valid[alloc_way] &&
        (meta[alloc_bank][alloc_way].owner == o_pre.victim.owner) &&
        (meta[alloc_bank][alloc_way].epoch == o_pre.victim.epoch)));
+  // the rows the allocator reads are those of every write ahead
+  a_alloc_rows_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fill && !retry) |-> ((states == i_states) && (meta == i_meta)));
+  a_retry_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    retry |-> (i_ahead_valid && (o_pre.kind == DEC_FILL_RETRY) && !o_inc_valid &&
+               (o_dec_count == '0)));
   a_walk_victim_old :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk |-> ((walk_inval & ~walk_old) == '0));
 `endif

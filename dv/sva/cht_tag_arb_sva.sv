@@ -13,6 +13,7 @@ module cht_tag_arb_sva
     input logic                    i_new_write,
     input logic                    i_new_issue,
     input logic                    i_fill_valid,
+    input logic                    i_fill_retried,
     input logic                    i_fill_issue,
     input logic                    i_replay_valid,
     input logic                    i_replay_is_probe,
@@ -35,11 +36,15 @@ module cht_tag_arb_sva
   logic                 wb_room;
   logic                 new_room;
   logic                 replay_room;
+  logic                 grant_r;
+  logic                 fill_gap;
   logic                 fill_ready;
+  logic                 retried_ready;
   logic                 replay_ready;
   logic                 new_ready;
   logic                 walk_ready;
   logic [WAIT_BITS-1:0] fill_wait_r;
+  logic [WAIT_BITS-1:0] retried_wait_r;
   logic [WAIT_BITS-1:0] replay_wait_r;
   logic [WAIT_BITS-1:0] new_wait_r;
   logic [WAIT_BITS-1:0] walk_wait_r;
@@ -51,8 +56,20 @@ module cht_tag_arb_sva
   assign replay_room = i_replay_is_probe ||
       (i_replay_write ? (i_b_free >= B_FREE_BITS'(2)) : (i_r_free >= R_FREE_BITS'(2)));
 
+  // a retried fill behind a grant waits for the empty slot it needs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_r <= 1'b0;
+    end else begin
+      grant_r <= i_new_issue || i_fill_issue || i_replay_issue || i_walk_issue;
+    end
+  end
+
+  assign fill_gap = i_fill_valid && i_fill_retried && grant_r;
+
   // a request is ready when its resources are free and no op of higher priority asks
-  assign fill_ready = slot_free && i_fill_valid && wb_room;
+  assign fill_ready = slot_free && i_fill_valid && wb_room && !fill_gap;
+  assign retried_ready = slot_free && i_fill_valid && i_fill_retried && wb_room;
   assign replay_ready = slot_free && i_replay_valid && replay_room && !i_fill_valid;
   assign new_ready = slot_free && i_new_valid && new_room && !i_fill_valid && !i_replay_valid;
   assign walk_ready = slot_free && i_walk_valid && wb_room;
@@ -63,6 +80,14 @@ module cht_tag_arb_sva
       fill_wait_r <= '0;
     end else if (fill_wait_r != '1) begin
       fill_wait_r <= fill_wait_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !retried_ready || i_fill_issue) begin
+      retried_wait_r <= '0;
+    end else if (retried_wait_r != '1) begin
+      retried_wait_r <= retried_wait_r + 1'b1;
     end
   end
 
@@ -82,10 +107,11 @@ module cht_tag_arb_sva
     end
   end
 
+  // a slot left empty for a retried fill is not counted
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !walk_ready || i_walk_issue) begin
       walk_wait_r <= '0;
-    end else if (walk_wait_r != '1) begin
+    end else if (walk_wait_r != '1 && !fill_gap) begin
       walk_wait_r <= walk_wait_r + 1'b1;
     end
   end
@@ -94,6 +120,9 @@ module cht_tag_arb_sva
   // after WALK_STARVE_SLOTS open slots
   a_fill_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_wait_r <= WAIT_BITS'(1));
+  // a retried fill loses at most the empty slot it needs and one slot to a starved walk
+  a_retried_fill_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retried_wait_r <= WAIT_BITS'(2));
   a_replay_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_wait_r <= WAIT_BITS'(1));
   a_new_progress :
@@ -105,6 +134,8 @@ module cht_tag_arb_sva
 `ifdef CHT_FORMAL_COVER
   c_fill_passed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) fill_wait_r == WAIT_BITS'(1));
+  c_retried_fill_passed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) retried_wait_r == WAIT_BITS'(2));
   c_new_passed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) new_wait_r == WAIT_BITS'(1));
   c_walk_passed :
@@ -123,6 +154,7 @@ bind cht_tag_arb cht_tag_arb_sva u_arb_sva (
     .i_new_write      (i_new_req.is_write),
     .i_new_issue      (o_new_issue),
     .i_fill_valid     (i_fill_valid),
+    .i_fill_retried   (i_fill_retried),
     .i_fill_issue     (o_fill_issue),
     .i_replay_valid   (i_replay_valid),
     .i_replay_is_probe(i_replay_is_probe),

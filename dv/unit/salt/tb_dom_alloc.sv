@@ -9,6 +9,7 @@ module tb_dom_alloc;
   owner_t                                 domain;
   bank_t                                  bank_draw;
   tag_entry_t [      R-1:0][    WAYS-1:0] tags;
+  tag_meta_t  [      R-1:0][    WAYS-1:0] meta;
   state_row_t [      R-1:0]               states;
   way_mask_t  [DOMAINS-1:0]               way_mask;
   logic       [DOMAINS-1:0][OCC_BITS-1:0] occ_cap;
@@ -17,7 +18,6 @@ module tb_dom_alloc;
   way_t                                   way;
   logic                                   victim_valid;
   logic                                   victim_dirty;
-  tag_entry_t                             victim;
   logic                                   inc_valid;
   owner_t                                 inc_owner;
   way_mask_t  [DOMAINS-1:0]               leave;
@@ -30,7 +30,7 @@ module tb_dom_alloc;
       .i_fill_valid  (fill_valid),
       .i_domain      (domain),
       .i_bank_draw   (bank_draw),
-      .i_tags        (tags),
+      .i_meta        (meta),
       .i_states      (states),
       .i_way_mask    (way_mask),
       .i_occ_cap     (occ_cap),
@@ -39,14 +39,20 @@ module tb_dom_alloc;
       .o_way         (way),
       .o_victim_valid(victim_valid),
       .o_victim_dirty(victim_dirty),
-      .o_victim      (victim),
       .i_inc_valid   (inc_valid),
       .i_inc_owner   (inc_owner),
       .i_dec_count   (dec_count),
       .o_occupancy   (occupancy)
   );
 
+  always_comb begin
+    for (int b = 0; b < R; b++) begin
+      for (int w = 0; w < WAYS; w++) meta[b][w] = '{epoch: tags[b][w].epoch, owner: tags[b][w].owner};
+    end
+  end
+
   int unsigned model_occ[DOMAINS];
+  int unsigned cap_seen[DOMAINS];
   int unsigned model_shown[DOMAINS];
   int unsigned errors;
   int unsigned checks;
@@ -106,7 +112,7 @@ module tb_dom_alloc;
       e.kind = 4;
       return e;
     end
-    if (occupancy_seen(d) < int'(occ_cap[d])) begin
+    if (occupancy_seen(d) < int'(cap_seen[d])) begin
       logic [WAYS-1:0] free;
       e.alloc = 1;
       e.bank  = int'(bank_draw);
@@ -153,8 +159,8 @@ module tb_dom_alloc;
       logic exp_dirty;
       exp_valid = states[e.bank].valid[e.way];
       exp_dirty = exp_valid && states[e.bank].dirty[e.way];
-      if (int'(bank) != e.bank || int'(way) != e.way || victim_valid !== exp_valid || victim_dirty !== exp_dirty
-          || victim !== tags[e.bank][e.way]) begin
+      if (int'(bank) != e.bank || int'(way) != e.way || victim_valid !== exp_valid ||
+          victim_dirty !== exp_dirty) begin
         $display(
             "ERROR %s: bank %0d way %0d victim %0b/%0b, expected bank %0d way %0d victim %0b/%0b (kind %0d)",
             what, bank, way, victim_valid, victim_dirty, e.bank, e.way, exp_valid, exp_dirty,
@@ -173,7 +179,9 @@ module tb_dom_alloc;
 
   // inputs change and outputs are checked at the falling edge, the model counts at the rising edge
   // the cap sees every change presented so far, the occupancy output one cycle less
+  // a cap applies from the rising edge after it is set
   always @(posedge clk) begin
+    for (int d = 0; d < DOMAINS; d++) cap_seen[d] = int'(occ_cap[d]);
     if (rst_n) begin
       model_shown = model_occ;
       if (inc_valid) model_occ[int'(inc_owner)]++;
@@ -254,10 +262,10 @@ module tb_dom_alloc;
     way_mask[d] = '0;
     check("empty mask");
 
+    occ_cap[d] = OCC_BITS'(model_occ[d]);
     tick();
     // at the cap with the own line in the bank after the draw
     way_mask[d] = '1;
-    occ_cap[d]  = OCC_BITS'(model_occ[d]);
     for (int b = 0; b < R; b++)
       for (int w = 0; w < WAYS; w++) tags[b][w].owner = owner_t'((d + 1) % DOMAINS);
     tags[(int'(bank_draw)+1)%R][5].owner   = owner_t'(d);
@@ -282,9 +290,9 @@ module tb_dom_alloc;
     for (int b = 0; b < R; b++) states[b].valid = '0;
     check("own lines invalid");
 
+    occ_cap[d] = OCC_BITS'(model_occ[d] + 2);
     tick();
     // counters around the cap
-    occ_cap[d] = OCC_BITS'(model_occ[d] + 2);
     inc_valid  = 1'b1;
     inc_owner  = owner_t'(d);
     check("two below cap");
@@ -303,16 +311,17 @@ module tb_dom_alloc;
     // far over the cap, beyond the range of the pending change
     inc_valid = 1'b1;
     inc_owner = owner_t'(d);
-    for (int n = 0; n < 4 * WAYS; n++) tick();
-    inc_valid  = 1'b0;
+    for (int n = 0; n < 4 * WAYS - 1; n++) tick();
     occ_cap[d] = '0;
+    tick();
+    inc_valid = 1'b0;
     check("far over cap, install pending");
     tick();
     leave[d] = '1;
     check("far over cap");
+    occ_cap[d] = OCC_BITS'(model_occ[d] + WAYS);
     tick();
-    leave[d]   = '0;
-    occ_cap[d] = OCC_BITS'(model_occ[d] + 2 * WAYS);
+    leave[d] = '0;
     check("far below cap");
     tick();
   endtask

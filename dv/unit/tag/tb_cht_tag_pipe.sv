@@ -50,6 +50,7 @@ module tb_cht_tag_pipe;
   logic                                        rsv_r;
   logic                                        rsv_b;
   logic       [DQ_FREE_BITS-1:0]               dq_free;
+  logic       [             1:0]               mshr_dq_rsv;
   logic                                        issue;
   logic       [       WB_BITS:0]               wb_free;
   logic                                        rsv_wb;
@@ -58,6 +59,8 @@ module tb_cht_tag_pipe;
   logic                                        decide_valid;
   op_t                                         decide_op;
   mshr_view_t                                  view;
+  dec_t                                        decide_pre;
+  dec_class_t                                  decide_class;
   dec_t                                        dec_nxt;
   dec_t                                        dec;
   way_mask_t  [     DOMAINS-1:0]               way_mask;
@@ -96,6 +99,7 @@ module tb_cht_tag_pipe;
       .o_rsv_r          (rsv_r),
       .o_rsv_b          (rsv_b),
       .i_dq_free        (dq_free),
+      .i_mshr_dq_rsv    (mshr_dq_rsv),
       .o_issue          (issue),
       .i_wb_free        (wb_free),
       .o_rsv_wb         (rsv_wb),
@@ -104,50 +108,55 @@ module tb_cht_tag_pipe;
       .o_decide_valid   (decide_valid),
       .o_decide_op      (decide_op),
       .i_mshr_view      (view),
-      .o_dec_nxt        (dec_nxt),
+      .o_decide_pre     (decide_pre),
+      .o_decide_class   (decide_class),
       .o_dec            (dec),
       .i_way_mask       (way_mask),
       .i_occ_cap        (occ_cap),
       .o_occupancy      (occupancy)
   );
 
+  // decision as the MSHR file and the data path form it from the early decision ports
+  assign dec_nxt = dec_final(decide_valid, decide_pre, decide_class, view);
+
   // stimulus queues
-  req_t                         new_q          [          $];
-  mshr_op_t                     fill_q         [          $];
-  replay_item_t                 replay_q       [          $];
-  walk_item_t                   walk_q         [          $];
-  flight_t                      flight         [          $];
-  flight_t                      issued         [          $];
-  dec_t                         decided        [          $];
+  req_t                         new_q           [          $];
+  mshr_op_t                     fill_q          [          $];
+  replay_item_t                 replay_q        [          $];
+  walk_item_t                   walk_q          [          $];
+  flight_t                      flight          [          $];
+  flight_t                      issued          [          $];
+  dec_t                         decided         [          $];
+  int                           retried_issues  [          $];
 
   // salts as the model sees them
-  logic         [         63:0] salt_left      [          2] [   R];
-  index_t                       salt_right     [          2] [   R];
+  logic         [         63:0] salt_left       [          2] [   R];
+  index_t                       salt_right      [          2] [   R];
 
   // golden tag state
-  tag_entry_t                   m_tag          [          R] [SETS] [WAYS];
-  bit                           m_valid        [          R] [SETS] [WAYS];
-  bit                           m_dirty        [          R] [SETS] [WAYS];
-  logic         [PLRU_BITS-1:0] m_plru         [          R] [SETS];
+  tag_entry_t                   m_tag           [          R] [SETS] [WAYS];
+  bit                           m_valid         [          R] [SETS] [WAYS];
+  bit                           m_dirty         [          R] [SETS] [WAYS];
+  logic         [PLRU_BITS-1:0] m_plru          [          R] [SETS];
   logic         [         31:0] m_lfsr;
-  int                           m_occ          [    DOMAINS];
+  int                           m_occ           [    DOMAINS];
 
   // mshr view stand-in
-  mshr_view_t                   line_view      [line_addr_t];
-  bit                           not_due        [line_addr_t];
-  bit                           fill_pending   [line_addr_t];
+  mshr_view_t                   line_view       [line_addr_t];
+  bit                           not_due         [line_addr_t];
+  bit                           fill_pending    [line_addr_t];
   ticket_t                      ticket_count;
   mshr_idx_t                    free_count;
 
   // arbiter reference
   int                           cycle;
   int                           release_cycle;
-  bit                           fill_ago       [          3];
+  bit                           fill_ago        [          3];
   bit                           prev_issue;
   bit                           prev_rsv_r;
   bit                           prev_rsv_b;
   bit                           prev_rsv_wb;
-  bit                           prev_new;
+  int                           retries;
   int                           starve;
   bit                           random_free;
   bit                           prev_dec_valid;
@@ -158,11 +167,17 @@ module tb_cht_tag_pipe;
 
   int                           errors;
   int                           decisions;
-  int                           kind_count     [         16];
+  int                           kind_count      [         16];
   index_t                       hot_key;
 
   // last decision seen per line, for directed checks
   dec_t                         last_dec;
+
+  // row the op decided one cycle ahead may write, a hit counted even when it waits
+  int                           ahead_cycle;
+  int                           ahead_bank;
+  int                           ahead_set;
+  int                           decide_cycle;
 
   function automatic void fail(string msg);
     errors++;
@@ -330,7 +345,9 @@ module tb_cht_tag_pipe;
     int   way;
     bit   check_slot;
     bit   check_hit;
+    bit   written;
     exp        = '0;
+    written    = 0;
     exp.valid  = 1'b1;
     exp.op     = op.op;
     check_slot = 0;
@@ -339,6 +356,7 @@ module tb_cht_tag_pipe;
     case (op.op)
       OP_NEW, OP_REPLAY: begin
         hit           = model_lookup(op.req.line, int'(epoch), bank, set, way);
+        written       = hit && !(op.op == OP_NEW && op.req.is_error);
         exp.first     = (op.op == OP_NEW);
         exp.ticket    = (op.op == OP_NEW) ? v.next_ticket : op.ticket;
         exp.entry     = (op.op == OP_NEW) ? v.free_entry : op.entry;
@@ -381,49 +399,57 @@ module tb_cht_tag_pipe;
       OP_FILL: begin
         logic [WAYS-1:0] invalid;
         int              victim_way;
+        bit              retry;
         if (model_lookup(op.req.line, int'(epoch), bank, set, way)) begin
           fail($sformatf("fill of resident line %h", op.req.line));
         end
-        m_lfsr = model_lfsr_step8(m_lfsr);
-        bank = draw_of(m_lfsr);
-        set = int'(model_set(op.req.line, int'(epoch), bank));
-        invalid = '0;
-        for (int w = WAYS - 1; w >= 0; w--) begin
-          invalid[w] = !m_valid[bank][set][w];
-        end
-        victim_way = -1;
-        for (int w = WAYS - 1; w >= 0; w--) begin
-          if (invalid[w]) begin
-            victim_way = w;
+        retry = (ahead_cycle == decide_cycle - 1) &&
+            (int'(model_set(op.req.line, int'(epoch), ahead_bank)) == ahead_set);
+        exp.entry = op.entry;
+        exp.src_entry = op.entry;
+        if (retry) begin
+          exp.kind = DEC_FILL_RETRY;
+        end else begin
+          m_lfsr = model_lfsr_step8(m_lfsr);
+          bank = draw_of(m_lfsr);
+          set = int'(model_set(op.req.line, int'(epoch), bank));
+          invalid = '0;
+          for (int w = WAYS - 1; w >= 0; w--) begin
+            invalid[w] = !m_valid[bank][set][w];
           end
+          victim_way = -1;
+          for (int w = WAYS - 1; w >= 0; w--) begin
+            if (invalid[w]) begin
+              victim_way = w;
+            end
+          end
+          if (victim_way < 0) begin
+            victim_way = model_victim(m_plru[bank][set], '1);
+          end
+          way              = victim_way;
+          exp.kind         = DEC_FILL;
+          exp.bank         = bank_t'(bank);
+          exp.set          = index_t'(set);
+          exp.way          = way_t'(way);
+          exp.victim_valid = m_valid[bank][set][way];
+          exp.victim_dirty = m_valid[bank][set][way] && m_dirty[bank][set][way];
+          exp.victim       = m_tag[bank][set][way];
+          check_slot       = 1;
+          written          = 1;
+          if (m_valid[bank][set][way]) begin
+            m_occ[m_tag[bank][set][way].owner]--;
+          end
+          m_tag[bank][set][way] = '{
+              tag: op.req.line[LINE_ADDR_BITS-1:INDEX_BITS],
+              epoch: epoch,
+              owner: op.req.domain
+          };
+          m_valid[bank][set][way] = 1;
+          m_dirty[bank][set][way] = op.fill_dirty;
+          m_plru[bank][set] = model_touch(m_plru[bank][set], way);
+          m_occ[op.req.domain]++;
+          fill_pending.delete(op.req.line);
         end
-        if (victim_way < 0) begin
-          victim_way = model_victim(m_plru[bank][set], '1);
-        end
-        way              = victim_way;
-        exp.kind         = DEC_FILL;
-        exp.entry        = op.entry;
-        exp.src_entry    = op.entry;
-        exp.bank         = bank_t'(bank);
-        exp.set          = index_t'(set);
-        exp.way          = way_t'(way);
-        exp.victim_valid = m_valid[bank][set][way];
-        exp.victim_dirty = m_valid[bank][set][way] && m_dirty[bank][set][way];
-        exp.victim       = m_tag[bank][set][way];
-        check_slot       = 1;
-        if (m_valid[bank][set][way]) begin
-          m_occ[m_tag[bank][set][way].owner]--;
-        end
-        m_tag[bank][set][way] = '{
-            tag: op.req.line[LINE_ADDR_BITS-1:INDEX_BITS],
-            epoch: epoch,
-            owner: op.req.domain
-        };
-        m_valid[bank][set][way] = 1;
-        m_dirty[bank][set][way] = op.fill_dirty;
-        m_plru[bank][set] = model_touch(m_plru[bank][set], way);
-        m_occ[op.req.domain]++;
-        fill_pending.delete(op.req.line);
       end
       OP_PROBE_OLD: begin
         hit           = model_lookup(op.req.line, int'(!epoch), bank, set, way);
@@ -432,6 +458,7 @@ module tb_cht_tag_pipe;
         exp.hit       = hit;
         check_hit     = 1;
         exp.kind      = hit ? DEC_PROBE_HIT : DEC_PROBE_MISS;
+        written       = hit;
         if (hit) begin
           exp.bank                = bank_t'(bank);
           exp.set                 = index_t'(set);
@@ -472,6 +499,7 @@ module tb_cht_tag_pipe;
         for (int w = 0; w < WAYS; w++) begin
           if (m_valid[bank][set][w] && m_tag[bank][set][w].epoch != epoch &&
               (!m_dirty[bank][set][w] || w == first_dirty)) begin
+            written = 1;
             m_valid[bank][set][w] = 0;
             m_occ[m_tag[bank][set][w].owner]--;
           end
@@ -479,6 +507,11 @@ module tb_cht_tag_pipe;
       end
       default: fail("decision for an empty op");
     endcase
+
+    // the row this op may write, for a fill decided in the next cycle
+    ahead_cycle = written ? decide_cycle : -2;
+    ahead_bank  = bank;
+    ahead_set   = set;
 
     // compare
     if (got.kind != exp.kind) begin
@@ -570,12 +603,14 @@ module tb_cht_tag_pipe;
     bit r_ok;
     bit b_ok;
     bit wb_ok;
+    bit fill_gap;
     // each count shows the reservations of the previous cycle one cycle late
     r_ok = r_free > prev_rsv_r;
     b_ok = b_free > prev_rsv_b;
     wb_ok = wb_free > prev_rsv_wb;
     open = (cycle >= release_cycle + int'(SETS)) && salts_valid && !hold &&
-        dq_free > prev_issue && !fill_ago[2];
+        int'(dq_free) >= int'(prev_issue) + int'(mshr_dq_rsv) + 2 && !fill_ago[2];
+    fill_gap = fill_valid && wb_ok && fill_op.retried && prev_issue;
     exp_new = 0;
     exp_fill = 0;
     exp_replay = 0;
@@ -583,11 +618,11 @@ module tb_cht_tag_pipe;
     if (!open) begin
       return;
     end
-    // a fill right behind a new op waits a slot, which only a walk may take
+    // a retried fill behind a grant waits for an empty slot, which only a starved walk may take
     if (walk_valid && wb_ok && starve >= int'(WALK_STARVE_SLOTS)) begin
       exp_walk = 1;
-    end else if (fill_valid && wb_ok && prev_new) begin
-      exp_walk = walk_valid;
+    end else if (fill_gap) begin
+      return;
     end else if (fill_valid && wb_ok) begin
       exp_fill = 1;
     end else if (replay_valid && (replay_is_probe || (replay_op.req.is_write ? b_ok : r_ok))) begin
@@ -613,18 +648,20 @@ module tb_cht_tag_pipe;
     walk_set = walk_valid ? walk_q[0].set : '0;
     if (random_free) begin
       // a count never drops below the reservation still arriving at it
-      r_free  = ($urandom_range(3) == 0) ? '0 : R_FREE_BITS'($urandom_range(RQ_LINES, 1));
-      b_free  = ($urandom_range(3) == 0) ? '0 : B_FREE_BITS'($urandom_range(BQ_DEPTH, 1));
+      r_free = ($urandom_range(3) == 0) ? '0 : R_FREE_BITS'($urandom_range(RQ_LINES, 1));
+      b_free = ($urandom_range(3) == 0) ? '0 : B_FREE_BITS'($urandom_range(BQ_DEPTH, 1));
       dq_free = ($urandom_range(7) == 0) ? '0 : DQ_FREE_BITS'($urandom_range(DQ_DEPTH, 1));
+      mshr_dq_rsv = 2'($urandom_range(3) == 0 ? $urandom_range(2, 1) : 0);
       wb_free = ($urandom_range(3) == 0) ? '0 : (WB_BITS + 1)'($urandom_range(WB_ENTRIES, 1));
-      r_free  = (prev_rsv_r && r_free == '0) ? R_FREE_BITS'(1) : r_free;
-      b_free  = (prev_rsv_b && b_free == '0) ? B_FREE_BITS'(1) : b_free;
+      r_free = (prev_rsv_r && r_free == '0) ? R_FREE_BITS'(1) : r_free;
+      b_free = (prev_rsv_b && b_free == '0) ? B_FREE_BITS'(1) : b_free;
       dq_free = (prev_issue && dq_free == '0) ? DQ_FREE_BITS'(1) : dq_free;
       wb_free = (prev_rsv_wb && wb_free == '0) ? (WB_BITS + 1)'(1) : wb_free;
     end else begin
-      r_free  = R_FREE_BITS'(RQ_LINES);
-      b_free  = B_FREE_BITS'(BQ_DEPTH);
+      r_free = R_FREE_BITS'(RQ_LINES);
+      b_free = B_FREE_BITS'(BQ_DEPTH);
       dq_free = DQ_FREE_BITS'(DQ_DEPTH);
+      mshr_dq_rsv = '0;
       wb_free = (WB_BITS + 1)'(WB_ENTRIES);
     end
     view = decide_valid ? view_of(decide_op) : '0;
@@ -632,15 +669,18 @@ module tb_cht_tag_pipe;
 
   // outputs of this cycle, sampled before the edge
   task automatic sample ();
-    bit  exp_new;
-    bit  exp_fill;
-    bit  exp_replay;
-    bit  exp_walk;
-    op_t op;
+    bit       exp_new;
+    bit       exp_fill;
+    bit       exp_replay;
+    bit       exp_walk;
+    op_t      op;
+    bit       reoffer;
+    mshr_op_t reoffer_op;
 
     if (!rst_n) begin
       return;
     end
+    reoffer = 0;
 
     // sweep
     if (sweep_done != (cycle >= release_cycle + int'(SETS))) begin
@@ -697,6 +737,7 @@ module tb_cht_tag_pipe;
             (!compare_valid || compare_op != flight[0].op)) begin
           fail("compare stage op");
         end
+        decide_cycle = cycle;
         model_decide(f.op, view, dec_nxt);
         decisions++;
         kind_count[int'(dec_nxt.kind)]++;
@@ -705,6 +746,18 @@ module tb_cht_tag_pipe;
         if (f.op.op == OP_NEW) begin
           ticket_count.seq++;
           free_count++;
+        end
+        // the MSHR file offers a retried fill again, flagged, from the next cycle
+        if (dec_nxt.kind == DEC_FILL_RETRY) begin
+          reoffer = 1;
+          reoffer_op = '{
+              entry: f.op.entry,
+              req: f.op.req,
+              ticket: f.op.ticket,
+              fill_dirty: f.op.fill_dirty,
+              retried: 1'b1
+          };
+          retries++;
         end
       end
     end else if (decide_valid) begin
@@ -737,7 +790,6 @@ module tb_cht_tag_pipe;
     prev_rsv_b = (exp_new && new_req.is_write) ||
         (exp_replay && !replay_is_probe && replay_op.req.is_write);
     prev_rsv_wb = exp_fill || exp_walk;
-    prev_new = exp_new;
 
     op = '0;
     if (exp_new) begin
@@ -751,6 +803,9 @@ module tb_cht_tag_pipe;
       op.entry = m.entry;
       op.ticket = m.ticket;
       op.fill_dirty = m.fill_dirty;
+      if (m.retried) begin
+        retried_issues.push_back(cycle);
+      end
     end else if (exp_replay) begin
       replay_item_t m;
       m = replay_q.pop_front();
@@ -768,6 +823,10 @@ module tb_cht_tag_pipe;
     if (op.op != OP_NONE) begin
       flight.push_back('{op: op, cycle: cycle});
       issued.push_back('{op: op, cycle: cycle});
+    end
+
+    if (reoffer) begin
+      fill_q.push_front(reoffer_op);
     end
 
     // fill history for the tag write bubble
@@ -902,6 +961,15 @@ module tb_cht_tag_pipe;
     return seed;
   endfunction
 
+  function automatic int old_count(int bank, index_t set);
+    int n;
+    n = 0;
+    for (int w = 0; w < WAYS; w++) begin
+      n += int'(m_valid[bank][set][w] && m_tag[bank][set][w].epoch != epoch);
+    end
+    return n;
+  endfunction
+
   function automatic int row_count(int bank, index_t set);
     int n;
     n = 0;
@@ -1013,6 +1081,16 @@ module tb_cht_tag_pipe;
     return -1;
   endfunction
 
+  function automatic int first_issue_cycle(op_e op, line_addr_t line);
+    foreach (issued[k]) begin
+      if (issued[k].op.op == op && issued[k].op.req.line == line) begin
+        return issued[k].cycle;
+      end
+    end
+    fail($sformatf("no %s issued for line %h", op.name(), line));
+    return -1;
+  endfunction
+
   function automatic dec_t decision_of(op_e op, line_addr_t line);
     for (int k = decided.size() - 1; k >= 0; k--) begin
       if (decided[k].op == op && decided[k].req.line == line) begin
@@ -1030,6 +1108,45 @@ module tb_cht_tag_pipe;
       fail($sformatf(
            "%s of %h decided %s, the case needs %s", op.name(), line, d.kind.name(), kind.name()));
     end
+  endtask
+
+  // a fill retried once, then allocated from a slot behind an empty one
+  task automatic expect_retried(line_addr_t line);
+    int passes;
+    int retried;
+    int last;
+    passes  = 0;
+    retried = 0;
+    foreach (decided[k]) begin
+      if (decided[k].op == OP_FILL && decided[k].req.line == line) begin
+        passes++;
+        retried += int'(decided[k].kind == DEC_FILL_RETRY);
+      end
+    end
+    if (passes != 2 || retried != 1) begin
+      fail($sformatf("fill of %h decided %0d times, %0d retried", line, passes, retried));
+    end
+    expect_kind(OP_FILL, line, DEC_FILL);
+    last = issue_cycle(OP_FILL, line);
+    foreach (issued[k]) begin
+      if (issued[k].cycle == last - 1) begin
+        fail("retried fill issued behind an op");
+      end
+    end
+  endtask
+
+  // a fill issued in the cycle after an op of the given class
+  task automatic fill_behind(op_e op, mshr_op_t fill);
+    int guard;
+    guard = 0;
+    while (!(issued.size() != 0 && issued[$].op.op == op && issued[$].cycle == cycle - 1)) begin
+      step();
+      guard++;
+      if (guard > 2000) begin
+        $fatal(1, "no %s issued", op.name());
+      end
+    end
+    fill_q.push_back(fill);
   endtask
 
   // victim of the next fill into a full row of a key, drawn bank known
@@ -1240,22 +1357,28 @@ module tb_cht_tag_pipe;
         end
       end
 
-      // back-to-back fills to one set, then hits on both and a replay of the second victim
+      // back-to-back fills to one set with a read of the first line right behind, the second
+      // fill retried, then a hit on the second line
       load_seed(seed_for_bank(bank, 4));
       fill_line   = fresh_line(int'(epoch), key);
       second_line = fresh_line(int'(epoch), key);
       fill_q.push_back(make_fill(fill_line, 1'b1, owner_t'(round % DOMAINS)));
       fill_q.push_back(make_fill(second_line, 1'b0, owner_t'((round + 1) % DOMAINS)));
       new_q.push_back(make_req(fill_line, 1'b1, owner_t'(2)));
-      new_q.push_back(make_req(second_line, 1'b0, owner_t'(2)));
       drain();
-      if (issue_cycle(OP_FILL, second_line) != issue_cycle(OP_FILL, fill_line) + 1) begin
+      if (first_issue_cycle(OP_FILL, second_line) != issue_cycle(OP_FILL, fill_line) + 1) begin
         fail("fills not back to back");
       end
+      if (issue_cycle(OP_NEW, fill_line) != first_issue_cycle(OP_FILL, second_line) + 1) begin
+        fail("read not right behind the second fill");
+      end
+      expect_retried(second_line);
       if (decision_of(OP_FILL, second_line).bank != decision_of(OP_FILL, fill_line).bank) begin
         fail("fills not in one bank");
       end
       expect_kind(OP_NEW, fill_line, DEC_HIT);
+      new_q.push_back(make_req(second_line, 1'b0, owner_t'(2)));
+      drain();
       expect_kind(OP_NEW, second_line, DEC_HIT);
 
       // replay of the victim one cycle after a fill
@@ -1325,6 +1448,56 @@ module tb_cht_tag_pipe;
       drain();
       check_arrays();
     end
+  endtask
+
+  // a fill whose candidate row a hit stream to one line keeps busy
+  task automatic test_retry_stream(index_t key);
+    line_addr_t line;
+    line_addr_t fill_line;
+    int         first;
+    int         last;
+    int         retry_cycle;
+    int         start;
+    int         start_dec;
+    $display("test fill retry behind a hit stream");
+    start = issued.size();
+    start_dec = decided.size();
+    line = random_row_line(key);
+    for (int k = 0; k < 30; k++) begin
+      new_q.push_back(make_req(line, k[0], '0));
+    end
+    run(6);
+    fill_line = fresh_line(int'(epoch), key);
+    fill_q.push_back(make_fill(fill_line, 1'b0, owner_t'(1)));
+    drain();
+    expect_retried(fill_line);
+    retry_cycle = first_issue_cycle(OP_FILL, fill_line) + 4;
+    if (issue_cycle(OP_FILL, fill_line) != retry_cycle + 2) begin
+      fail($sformatf(
+           "retried fill issued %0d cycles after its retry",
+           issue_cycle(
+               OP_FILL, fill_line
+           ) - retry_cycle
+           ));
+    end
+
+    // the stream loses the two fill passes, their tag write bubbles and the empty slot
+    first = -1;
+    for (int k = start; k < issued.size(); k++) begin
+      if (first < 0 && issued[k].op.op == OP_NEW) begin
+        first = issued[k].cycle;
+      end
+    end
+    last = issue_cycle(OP_NEW, line);
+    if (last - first > 29 + 5) begin
+      fail($sformatf("hit stream took %0d cycles for 30 hits", last - first + 1));
+    end
+    for (int k = start_dec; k < decided.size(); k++) begin
+      if (decided[k].op == OP_NEW && decided[k].kind != DEC_HIT) begin
+        fail("hit stream op missed");
+      end
+    end
+    check_arrays();
   endtask
 
   // hits and fills in random order on full rows, victims follow the plru
@@ -1408,10 +1581,23 @@ module tb_cht_tag_pipe;
     new_q.push_back(make_req(old_line, 1'b0, '0));
     drain();
     expect_kind(OP_NEW, old_line, DEC_MISS_ALLOC);
-    replay_q.push_back('{op: make_fill(old_line, 1'b0, '0), probe: 1'b1});
-    fill_pending.delete(old_line);
-    drain();
-    expect_kind(OP_PROBE_OLD, old_line, DEC_PROBE_HIT);
+    // a fill behind the probe that clears one of its candidate rows
+    begin
+      int         b;
+      int         row;
+      int         w;
+      line_addr_t fill_line;
+      if (!model_lookup(old_line, int'(old_epoch), b, row, w)) begin
+        fail("old line not resident");
+      end
+      fill_line = fresh_line(int'(epoch), index_t'(row) ^ salt_right[epoch][b]);
+      replay_q.push_back('{op: make_fill(old_line, 1'b0, '0), probe: 1'b1});
+      fill_pending.delete(old_line);
+      fill_behind(OP_PROBE_OLD, make_fill(fill_line, 1'b1, owner_t'(2)));
+      drain();
+      expect_kind(OP_PROBE_OLD, old_line, DEC_PROBE_HIT);
+      expect_retried(fill_line);
+    end
     replay_q.push_back('{op: make_fill(old_line, 1'b0, '0), probe: 1'b1});
     fill_pending.delete(old_line);
     drain();
@@ -1436,13 +1622,27 @@ module tb_cht_tag_pipe;
       end
       passes = 0;
       do begin
+        line_addr_t fill_line;
         walk_q.push_back('{bank: bank_t'(i), set: set});
         if (i == 0) begin
           for (int k = 0; k < 3 * WALK_STARVE_SLOTS; k++) begin
             new_q.push_back(make_req(new_line, k[0], '0));
           end
         end
+
+        // a fill right behind a starved walk that cleans one of its candidate rows
+        fill_line = '0;
+        if (i == 0 && passes == 0) begin
+          if (old_count(i, set) == 0) begin
+            fail("walked row holds no old line");
+          end
+          fill_line = fresh_line(int'(epoch), set ^ salt_right[epoch][i]);
+          fill_behind(OP_WALK, make_fill(fill_line, 1'b0, owner_t'(3)));
+        end
         drain();
+        if (fill_line != '0) begin
+          expect_retried(fill_line);
+        end
         d = decided[$];
         for (int k = decided.size() - 1; k >= 0; k--) begin
           if (decided[k].kind == DEC_WALK) begin
@@ -1479,7 +1679,9 @@ module tb_cht_tag_pipe;
     prev_rsv_r = 0;
     prev_rsv_b = 0;
     prev_rsv_wb = 0;
-    prev_new = 0;
+    retries = 0;
+    ahead_cycle = -2;
+    decide_cycle = 0;
     starve = 0;
     prev_dec_valid = 0;
     random_free = 0;
@@ -1515,11 +1717,12 @@ module tb_cht_tag_pipe;
     test_lookup();
     test_fill_hazard();
     test_hit_stream(hot_key);
+    test_retry_stream(hot_key);
     test_plru(hot_key, 300);
     test_random(hot_key, 3000);
     test_walk(hot_key);
 
-    $display("%0d decisions, %0d errors", decisions, errors);
+    $display("%0d decisions, %0d fill retries, %0d errors", decisions, retries, errors);
     for (int k = 0; k < 16; k++) begin
       if (kind_count[k] != 0) begin
         dec_e kind;
