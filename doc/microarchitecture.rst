@@ -243,10 +243,6 @@ writeback     ``wb_free > o_rsv_wb``
 data command  ``dq_free >= o_issue + i_mshr_dq_rsv + 2``
 ============= ============================================================================
 
-Target service in the MSHR file may take the last command slot. An op therefore issues only while two slots remain
-after every command reservation that ``dq_free`` does not show yet, the arbiter's own and those of the MSHR file's pick
-and command registers (``i_mshr_dq_rsv``), so no slot is booked twice.
-
 The MSHR file reserves response space for target service only when the free count is at least 3 in the cycle of the
 reservation. That covers its own reservation, an arbiter reservation in the same cycle and the arbiter reservation still
 on its way, so both can reserve in one cycle without a combinational handshake. Its command reaches the data command
