@@ -240,18 +240,33 @@ Resource      Condition to reserve
 R queue       ``r_free > o_rsv_r``
 B queue       ``b_free > o_rsv_b``
 writeback     ``wb_free > o_rsv_wb``
-data command  ``dq_free > o_issue``
+data command  ``dq_free >= o_issue + o_dq_rsv + 2``
 ============= ============================================================================
 
 The MSHR file reserves response space for target service only when the free count is at least 3 in the cycle of the
 reservation. That covers its own reservation, an arbiter reservation in the same cycle and the arbiter reservation still
-on its way, so both can reserve in one cycle without a combinational handshake. Its command reaches the data command
-queue a cycle after the reservation, behind an arbiter issue that the count may not show yet, so it needs at least 4
-free command slots, and 5 while the command of the previous service is arriving. The service is picked a cycle ahead on
-the counts of the pick cycle, so the pick asks for one more of each, for the arbiter issue of the pick cycle, and one
-more again for a service in the pick cycle in the same direction or, for command slots, for any service in the pick
-cycle. The service then reserves from a register. The decision of stage 5 reaches the arbiter only
-through registers (MSHR entry state, credit counts and the admission counters).
+on its way, so both can reserve in one cycle without a combinational handshake. The service is picked a cycle ahead on
+the counts of the pick cycle, so the pick asks for one more, for the arbiter reservation of the pick cycle, and one more
+again for a service in the pick cycle in the same direction. The service then reserves from a register.
+
+Command slots are shared by the arbiter and target service, and both count them from registers. The free count
+``dq_free`` shows a slot only from the edge after the last register that carries it, so three reservations can be on
+their way at any time:
+
+===================== ===================================== ===============================================
+Register              Unit                                  Slot taken
+===================== ===================================== ===============================================
+issue (``o_issue``)   tag arbiter                           at the next edge
+service pick          MSHR file, counted in ``o_dq_rsv``    two edges later, as its command
+command               MSHR file, counted in ``o_dq_rsv``    at the next edge
+===================== ===================================== ===============================================
+
+The arbiter issues only while at least two slots remain after these reservations, and the service picker picks only
+while at least one remains (``dq_free > o_issue + o_dq_rsv``). When both take a slot in the same cycle, two were free,
+so no slot is booked twice and service may take the last one. The file asserts in every cycle that ``dq_free`` covers
+the three registers (``a_dq_booked``), and the formal proof of the file models the queue and checks that it is never
+booked past ``DQ_DEPTH``. The decision of stage 5 reaches the arbiter only through registers (MSHR entry state, credit
+counts and the admission counters).
 
 No op issues while ``i_hold`` is set. No op issues in the cycle three after a FILL, because the FILL writes its tag row
 in that op's read cycle and the tag banks have one port. A miss costs three issue slots (its lookup, its FILL and that
@@ -401,10 +416,10 @@ DRAIN       released by the pipeline, waiting for the data path to finish readin
 
 A line entry holds up to ``TARGETS`` (4) requests in arrival order. Target 0 is the request that allocated it. An entry
 whose target 0 is a full-line write does not read memory. From the FILL's issue on, the entry accepts no targets. An
-entry in FILLQ still accepts one and returns to READY to serve it. Its FILL request is withheld in every cycle in which
+entry in FILLQ still accepts one and returns to READY to serve it. Its FILL offer is withheld in every cycle in which
 the NEW or REPLAY op at the decide stage found the entry in its line CAM, so a FILL never issues in the cycle a merge
-lands on its entry. An entry whose memory read failed still accepts targets. Its last service is held back in the same
-cycles, so a request cannot join after the entry has answered its last target. Ops at the read and compare stages are
+lands on its entry. An entry whose memory read failed still accepts targets. Its last service is dropped in the same
+cycles and picked again later, so a request cannot join after the entry has answered its last target. Ops at the read and compare stages are
 not protected by these holds. They read the entry's state again at the decide stage (see below), so one whose line's
 FILL issued in the meantime takes a WAIT, and one whose entry was closed allocates a new entry. A DRAIN entry is
 invisible to the line CAM.
@@ -440,7 +455,10 @@ direction and ticket of its next target, and the error bit and domain of target 
 The next target of an entry is due when its ticket equals the done counter of its slot. The entry keeps this as a flag
 rather than reading the done counters every cycle. A commit advances the done counter of one slot, so it makes due only
 the ticket one above the committed one. The pipeline's commit and the file's commit of a cycle are broadcast with that
-ticket, and an entry whose next target holds it sets its flag. A target that becomes the next one is looked up once,
+ticket, and an entry whose next target holds it sets its flag. Both broadcasts come from registers, so the compare in
+every entry starts from flops: the pipeline's successor is formed at the compare stage and held in the view registers,
+and each entry offers the successor of its next ticket, which the service pick registers with the ticket. The order
+table loads the same successors into its counters. A target that becomes the next one is looked up once,
 with the commits of the same cycle taken into account. A target written by the decision uses the decide stage's
 lookup of the op's slot. The ticket behind a served target arrives from the ticket RAM a cycle after the pick and is
 looked up then, so the entry is not due in that cycle. With the pick a cycle ahead of the service, one entry serves at
@@ -463,7 +481,11 @@ results before it uses them:
 
 The issue and done counters of the op's order slot are also read at the compare stage. The ticket taken and the commits
 made at the end of that cycle (by the decision one ahead and by the target service) are added, and the due flag is
-compared for each way the two counts can move, so the ticket, the due flag and the done count of the view are registers.
+compared for each way the two counts can move, so the ticket, its successor (the issue count plus the ticket taken plus
+one), the due flag and the done count of the view are registers. The file forms the decision itself from these
+registers and the tag pipeline's registered early decision and op class (``dec_final``), and the commit, the take and
+the due broadcast of a decision use the view registers directly. No path runs from an input of the file
+combinationally to an output (checked with OpenSTA on the unit netlist).
 The view has no path from an input of the file. The corrected view equals a CAM of the live entries and a lookup of the
 counters in the decide cycle, which assertions (``a_view_line``, ``a_view_wait``, ``a_view_ticket``) check in every
 simulation.
@@ -471,10 +493,12 @@ simulation.
 Targets are served from the fill buffer before the FILL, one at a time, each when it is due and its response space and a
 command slot are reserved: a read target returns the fill buffer line, a write target merges its bytes into it.
 Service takes three cycles. In the pick cycle the service picker chooses a due target whose response space and command
-slot are available (see the credit rules above), and registers it. The entry in service is left out, and so is the last
-target of a failed fill while the op at the compare stage, which will be at the decide stage in the service cycle, has
-the entry's line. In the service cycle the file reserves the R or B space, commits the ticket, advances the entry and
-reads the target's row, all from the pick register. The command (``o_mcmd``) leaves in the next cycle with the fields of
+slot are available (see the credit rules above), and registers the entry with the target's row index, ticket and
+successor. The entry in service is left out. In the service cycle the file reserves the R or B space, commits the
+ticket, advances the entry and reads the target's row, all from the pick register. The last target of a failed fill is
+dropped in the service cycle when the op at the decide stage has the entry's line (the claim register), because a merge
+could otherwise join an entry that has answered its last target. The check is made there rather than at the pick, so
+the compare stage's line CAM stays off the picker. The command (``o_mcmd``) leaves in the next cycle with the fields of
 the row, and without the line address, because the data path finds the fill buffer slot by entry. The data path queues it ahead of the decision of its cycle, so a request of the same ID that the commit made due
 still responds after it. A held entry that is not due is not offered to the picker, so it never blocks a due target of
 its ID in another entry.
@@ -482,10 +506,8 @@ its ID in another entry.
 The replay and FILL pickers read the head row or the line in the pick cycle and offer the entry to the arbiter a cycle
 later. The offers are registers. An offer is loaded, or kept on its entry, only when the entry will still ask in the
 next cycle, and the picker chooses the next offer among the other requesters. A FILL offer is withheld in the cycles in
-which the decide stage may merge into its entry, as the FILL request is, and the offer register also leaves out an entry
-that the op at the compare stage has in its line CAM. It is withheld for every entry in the cycle after a decision that
-allocates a writeback entry (a FILL or WALK that evicts a dirty victim, or a dirty FILL_BYPASS), because the line of
-that writeback is announced in the cycle of the offer and is compared only then. A probe offer is loaded while the walk
+which the decide stage may merge into its entry (the claim register), and an offer of a stale entry is first checked
+against the writeback lines (see Writeback hazards). A probe offer is loaded while the walk
 runs and can outlast it by one cycle. An entry whose PROBE_OLD issues in the cycle the walk ends stays in PROBE, and the
 probe then misses. The AR pick reads the line from the AR line RAM, whose read data holds ``ARADDR`` while AR waits. A fill
 answered with an error serves every target with SLVERR and frees the entry without a FILL. After the last target the entry
@@ -525,10 +547,24 @@ does not allocate an entry. An entry that saw no announcement since its allocati
 leaves in the cycle after the pick as before. A stale entry's read leaves a cycle later, and its FILL is offered a cycle
 later.
 
-No memory read and no FILL is picked in the cycle in which a writeback entry is allocated, because a read of an entry
-that is not yet stale leaves in the next cycle, and the FILL offer is withheld in that cycle. The FILL offer and these
-picks rely on ``wb_set`` arriving exactly one cycle after the decision that allocates the writeback entry, which the
-bound checker assumes (``m_wb_set_announced``) and the file asserts.
+A decision that allocates a writeback entry (a FILL or WALK that evicts a dirty victim, or a dirty FILL_BYPASS) makes
+every live entry stale at its own edge, a cycle before ``wb_set`` announces the line. A read picked or a FILL offered
+in the announcement's cycle is then checked in a cycle that sees the new line, so reads and FILL offers go on in that
+cycle and the next. The flag is taken from the early decision, because only FILL and WALK ops write lines back and
+their kinds do not depend on the view. A check made in the decision's cycle cannot see the new line, so the flag is
+set after that check clears it. The scheme relies on ``wb_set`` arriving exactly one cycle after the decision, which
+the bound checker assumes (``m_wb_set_announced``) and the file asserts.
+
+FILL retry
+~~~~~~~~~~
+
+The tag pipeline decides FILL_RETRY (``src_entry`` is the entry) for a FILL whose candidate rows include the row that
+the op ahead writes. The entry returns from FILLING to FILLQ and keeps its targets, tickets and fill buffer slot, and
+its next FILL offer carries ``retried`` in ``mshr_op_t``. The arbiter issues a retried FILL only into a slot that follows
+an empty one, so the second pass allocates. The flag stays set until a FILL or FILL_BYPASS of the entry is decided, and
+an allocation clears it. Between the passes the entry is an ordinary FILLQ entry. It accepts a merge and serves it
+before its FILL is offered again, and a request that arrived while the first FILL was issued keeps waiting for the
+entry's FILL decision, since a retry is not a line end.
 
 Downstream reads
 ~~~~~~~~~~~~~~~~

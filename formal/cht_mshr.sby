@@ -9,11 +9,11 @@ lines: mode bmc
 targets: mode bmc
 hazards: mode bmc
 covers: mode cover
-lines: depth 12
-targets: depth 11
-hazards: depth 11
-covers: depth 12
-timeout 480
+lines: depth 18
+targets: depth 18
+hazards: depth 18
+covers: depth 18
+timeout 3000
 
 [engines]
 smtbmc yices

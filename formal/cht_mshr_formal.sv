@@ -18,7 +18,7 @@ module cht_mshr_formal
     input index_t                                  i_walk_set,
     input logic       [ R_FREE_BITS-1:0]           i_r_free,
     input logic       [ B_FREE_BITS-1:0]           i_b_free,
-    input logic       [DQ_FREE_BITS-1:0]           i_dq_free,
+    input logic                                    i_dq_drain,
     input logic       [       WB_BITS:0]           i_wb_free,
     input logic                                    i_epoch,
     input index_t     [           R-1:0]           i_set,
@@ -31,6 +31,7 @@ module cht_mshr_formal
     input way_t                                    i_alloc_way,
     input logic                                    i_victim_valid,
     input logic                                    i_victim_dirty,
+    input logic                                    i_fill_retry,
 
     // data path
     input logic                          i_m_arready,
@@ -47,8 +48,7 @@ module cht_mshr_formal
     input logic       [  WB_ENTRIES-1:0] i_wb_line_valid,
     input line_addr_t [  WB_ENTRIES-1:0] i_wb_line,
     input logic       [ R_FREE_BITS-1:0] i_mshr_r_free,
-    input logic       [ B_FREE_BITS-1:0] i_mshr_b_free,
-    input logic       [DQ_FREE_BITS-1:0] i_mshr_dq_free
+    input logic       [ B_FREE_BITS-1:0] i_mshr_b_free
 );
 
   logic                                    started_r = 1'b0;
@@ -102,6 +102,7 @@ module cht_mshr_formal
   logic       [           1:0]             arburst;
   logic                                    mshr_rsv_r;
   logic                                    mshr_rsv_b;
+  logic       [             1:0]           mshr_dq_rsv;
   logic                                    mcmd_valid;
   mcmd_t                                   mcmd;
   logic                                    release_valid;
@@ -110,6 +111,11 @@ module cht_mshr_formal
   // admission
   logic       [QUOTA_BITS-1:0]             admitted_r;
   logic                                    returned;
+
+  // command queue
+  logic       [  DQ_FREE_BITS:0]           dq_used_r;
+  logic       [  DQ_FREE_BITS:0]           dq_used_nxt;
+  logic       [DQ_FREE_BITS-1:0]           dq_free;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
@@ -158,6 +164,26 @@ module cht_mshr_formal
   m_one_hit :
   assume property (@(posedge i_clk) (hit_bits & (hit_bits - 1'b1)) == '0);
 
+  // The command queue takes an arbiter issue and a command at the next edge and drains at most one
+  // command a cycle. Both reservers read its free count, and it must never be booked past its depth.
+  assign dq_used_nxt = dq_used_r + (DQ_FREE_BITS + 1)'(issue) + (DQ_FREE_BITS + 1)'(mcmd_valid) -
+      (DQ_FREE_BITS + 1)'(i_dq_drain);
+  assign dq_free = DQ_FREE_BITS'((DQ_FREE_BITS + 1)'(DQ_DEPTH) - dq_used_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dq_used_r <= '0;
+    end else begin
+      dq_used_r <= dq_used_nxt;
+    end
+  end
+
+  m_dq_drain :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_dq_drain || (dq_used_r != '0));
+  a_dq_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dq_used_nxt <= (DQ_FREE_BITS + 1)'(DQ_DEPTH));
+
   // The real arbiter, pipeline registers and decision logic are used. The tag and state arrays,
   // the compare, the hashes and the allocator are replaced by free inputs, so any hit, way or
   // victim can occur at any decision.
@@ -170,6 +196,7 @@ module cht_mshr_formal
       .i_new_req        (i_new_req),
       .o_new_issue      (new_issue),
       .i_fill_valid     (fill_valid),
+      .i_fill_retried   (fill_op.retried),
       .o_fill_issue     (fill_issue),
       .i_replay_valid   (replay_valid),
       .i_replay_op      (replay_op),
@@ -179,7 +206,8 @@ module cht_mshr_formal
       .o_walk_issue     (walk_issue),
       .i_r_free         (i_r_free),
       .i_b_free         (i_b_free),
-      .i_dq_free        (i_dq_free),
+      .i_dq_free        (dq_free),
+      .i_mshr_dq_rsv    (mshr_dq_rsv),
       .i_wb_free        (i_wb_free),
       .o_grant          (grant),
       .o_issue          (issue),
@@ -282,15 +310,15 @@ module cht_mshr_formal
       end
       OP_REPLAY: pre.kind = DEC_HIT;
       OP_FILL: begin
-        pre.kind         = i_alloc ? DEC_FILL : DEC_FILL_BYPASS;
+        pre.kind         = i_fill_retry ? DEC_FILL_RETRY : i_alloc ? DEC_FILL : DEC_FILL_BYPASS;
         pre.hit          = 1'b0;
         pre.bank         = i_alloc_bank;
         pre.set          = i_set[i_alloc_bank];
         pre.way          = i_alloc_way;
         pre.line_dirty   = decide_op_r.fill_dirty;
         pre.line_owner   = decide_op_r.req.domain;
-        pre.victim_valid = i_alloc && i_victim_valid;
-        pre.victim_dirty = i_alloc && i_victim_valid && i_victim_dirty;
+        pre.victim_valid = !i_fill_retry && i_alloc && i_victim_valid;
+        pre.victim_dirty = !i_fill_retry && i_alloc && i_victim_valid && i_victim_dirty;
         pre.victim       = i_row[i_alloc_way];
       end
       OP_PROBE_OLD: begin
@@ -387,14 +415,46 @@ module cht_mshr_formal
       .i_b_free          (i_mshr_b_free),
       .o_rsv_r           (mshr_rsv_r),
       .o_rsv_b           (mshr_rsv_b),
-      .i_dq_free         (i_mshr_dq_free),
+      .i_dq_free         (dq_free),
+      .i_tag_issue       (issue),
+      .o_dq_rsv          (mshr_dq_rsv),
       .o_mcmd_valid      (mcmd_valid),
       .o_mcmd            (mcmd),
       .o_release_valid   (release_valid),
       .o_release_domain  (release_domain)
   );
 
+  // the line of every entry's first allocation, to see it reused
+  logic       [MSHRS-1:0] allocated_r;
+  line_addr_t [MSHRS-1:0] first_line_r;
+  logic                   new_alloc;
+
+  assign new_alloc = dec_nxt.valid && (dec_nxt.op == OP_NEW) && (dec_nxt.kind == DEC_MISS_ALLOC);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      allocated_r <= '0;
+    end else if (new_alloc && !allocated_r[dec_nxt.entry]) begin
+      allocated_r[dec_nxt.entry] <= 1'b1;
+    end
+    if (new_alloc && !allocated_r[dec_nxt.entry]) begin
+      first_line_r[dec_nxt.entry] <= dec_nxt.req.line;
+    end
+  end
+
   // sequences the bounded runs must reach
+  c_fill :
+  cover property (@(posedge i_clk) i_rst_n && dec_nxt.valid && (dec_nxt.kind == DEC_FILL));
+  c_fill_retry :
+  cover property (@(posedge i_clk) i_rst_n && fill_issue && fill_op.retried);
+  c_release :
+  cover property (@(posedge i_clk) i_rst_n && release_valid);
+  c_reuse_same_line :
+  cover property (@(posedge i_clk) i_rst_n && new_alloc && allocated_r[dec_nxt.entry] &&
+                  (first_line_r[dec_nxt.entry] == dec_nxt.req.line));
+  c_reuse_other_line :
+  cover property (@(posedge i_clk) i_rst_n && new_alloc && allocated_r[dec_nxt.entry] &&
+                  (first_line_r[dec_nxt.entry] != dec_nxt.req.line));
   c_merge :
   cover property (@(posedge i_clk) i_rst_n && dec_nxt.valid && (dec_nxt.kind == DEC_MISS_MERGE));
   c_read :

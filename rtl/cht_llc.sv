@@ -369,6 +369,7 @@ module cht_llc
       .o_rsv_r           (mshr_rsv_r),
       .o_rsv_b           (mshr_rsv_b),
       .i_dq_free         (dq_free),
+      .i_tag_issue       (op_issue),
       .o_dq_rsv          (mshr_dq_rsv),
       .o_mcmd_valid      (mcmd_valid),
       .o_mcmd            (mcmd),

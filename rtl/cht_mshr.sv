@@ -1,6 +1,8 @@
 module cht_mshr
   import cht_pkg::*;
-(
+#(
+    localparam int unsigned DEC_KINDS = 2 ** $bits(dec_e)
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_walking,
@@ -54,6 +56,7 @@ module cht_mshr
     output logic                           o_rsv_r,
     output logic                           o_rsv_b,
     input  logic  [$clog2(DQ_DEPTH+1)-1:0] i_dq_free,
+    input  logic                           i_tag_issue,
     output logic  [                   1:0] o_dq_rsv,
     output logic                           o_mcmd_valid,
     output mcmd_t                          o_mcmd,
@@ -67,197 +70,213 @@ module cht_mshr
   // Two slots cover a reservation of the tag arbiter in the same cycle, and the third one it
   // made a cycle earlier, which the counts show only a cycle late.
   localparam int unsigned SERVE_ROOM = 3;
-  // The command enters the queue a cycle after the pick, behind an arbiter issue that the count
-  // may not show yet, so the queue needs one slot more, and one for a command still on its way.
-  localparam int unsigned QUEUE_ROOM = SERVE_ROOM + 1;
-  // The pick is made a cycle ahead of the service, on counts that miss the reservation and the
-  // command of the service in progress and one more arbiter issue, so it asks for one slot more.
+  // The pick is made a cycle ahead of the service, on counts that miss the reservation of the
+  // service in progress and one more arbiter issue, so it asks for one slot more.
   localparam int unsigned PICK_ROOM = 1;
+  localparam int unsigned DQ_FREE_BITS = $clog2(DQ_DEPTH + 1);
 
   // Payloads are qualified by their valid bits, because the registers behind them are not reset.
   // The decision and the writeback lines are used as they are, since every use is gated by a valid.
   /* verilator lint_off UNUSEDSIGNAL */
   // only the line, order slot, ticket and entry of the ops are looked up
-  op_t                                              compare_op;
-  op_t                                              decide_op;
+  op_t                             compare_op;
+  op_t                             decide_op;
   /* verilator lint_on UNUSEDSIGNAL */
-  dec_t                                             decision;
-  mshr_idx_t                                        fill_done_entry;
-  logic                                             fill_done_err;
-  mshr_idx_t                                        fb_release_entry;
-  wb_idx_t                                          wb_set_idx;
-  wb_idx_t                                          wb_clr_idx;
+  dec_t                            decision;
+  logic           [ DEC_KINDS-1:0] dec_kind;
+  logic                            dec_replay;
+  logic                            dec_full_write;
+  logic           [     MSHRS-1:0] fill_done;
+  logic                            fill_done_err;
+  logic           [     MSHRS-1:0] fb_release;
+  wb_idx_t                         wb_set_idx;
+  logic           [WB_ENTRIES-1:0] wb_clr;
 
   // entry status
-  logic           [     MSHRS-1:0]                  free;
-  logic           [     MSHRS-1:0]                  live;
-  logic           [     MSHRS-1:0]                  line_hit;
-  logic           [     MSHRS-1:0]                  accepts;
-  target_idx_t    [     MSHRS-1:0]                  next_target;
-  logic           [     MSHRS-1:0]                  wait_hit;
-  logic           [     MSHRS-1:0]                  waiting;
-  logic           [     MSHRS-1:0]                  tail;
-  logic           [     MSHRS-1:0]                  hazard;
-  line_addr_t     [     MSHRS-1:0]                  line;
-  owner_t         [     MSHRS-1:0]                  owner;
-  logic           [     MSHRS-1:0]                  dirty;
-  owner_t         [     MSHRS-1:0]                  token_domain;
-  logic           [     MSHRS-1:0]                  ar_request;
-  logic           [     MSHRS-1:0]                  fill_request;
-  logic           [     MSHRS-1:0]                  replay_request;
-  logic           [     MSHRS-1:0]                  is_probe;
-  logic           [     MSHRS-1:0]                  head_error;
-  logic           [     MSHRS-1:0]                  serve_request;
-  logic           [     MSHRS-1:0]                  due;
-  logic           [     MSHRS-1:0]                  held;
-  logic           [     MSHRS-1:0]                  fill_error;
-  logic           [     MSHRS-1:0]                  last;
-  target_idx_t    [     MSHRS-1:0]                  next_index;
-  target_ticket_t [     MSHRS-1:0]                  next_ticket;
-  logic           [     MSHRS-1:0]                  loading;
-  logic           [     MSHRS-1:0]                  release_request;
+  logic           [     MSHRS-1:0] free;
+  logic           [     MSHRS-1:0] live;
+  logic           [     MSHRS-1:0] line_hit;
+  logic           [     MSHRS-1:0] accepts;
+  target_idx_t    [     MSHRS-1:0] next_target;
+  logic           [     MSHRS-1:0] wait_hit;
+  logic           [     MSHRS-1:0] waiting;
+  logic           [     MSHRS-1:0] tail;
+  logic           [     MSHRS-1:0] hazard;
+  line_addr_t     [     MSHRS-1:0] line;
+  owner_t         [     MSHRS-1:0] owner;
+  logic           [     MSHRS-1:0] dirty;
+  owner_t         [     MSHRS-1:0] token_domain;
+  logic           [     MSHRS-1:0] ar_request;
+  logic           [     MSHRS-1:0] fill_request;
+  logic           [     MSHRS-1:0] replay_request;
+  logic           [     MSHRS-1:0] is_probe;
+  logic           [     MSHRS-1:0] head_error;
+  logic           [     MSHRS-1:0] serve_request;
+  logic           [     MSHRS-1:0] due;
+  logic           [     MSHRS-1:0] held;
+  logic           [     MSHRS-1:0] fill_error;
+  logic           [     MSHRS-1:0] last;
+  target_idx_t    [     MSHRS-1:0] next_index;
+  target_ticket_t [     MSHRS-1:0] next_ticket;
+  seq_t           [     MSHRS-1:0] next_succ;
+  logic           [     MSHRS-1:0] retried;
+  logic           [     MSHRS-1:0] loading;
+  logic           [     MSHRS-1:0] release_request;
 
   // grants and events
-  logic           [     MSHRS-1:0]                  ar_grant;
-  logic           [     MSHRS-1:0]                  fill_grant;
-  logic           [     MSHRS-1:0]                  replay_grant;
-  logic           [     MSHRS-1:0]                  serve_grant;
-  logic           [     MSHRS-1:0]                  release_grant;
-  logic                                             dec_line_end;
-  logic                                             dec_wait_end;
-  logic                                             serve_end_valid;
-  logic           [     MSHRS-1:0]                  claim;
-  logic           [     MSHRS-1:0]                  wait_match;
-  logic           [     MSHRS-1:0]                  serve_candidate;
+  logic           [     MSHRS-1:0] ar_grant;
+  logic           [     MSHRS-1:0] fill_grant;
+  logic           [     MSHRS-1:0] replay_grant;
+  logic           [     MSHRS-1:0] serve_grant;
+  logic           [     MSHRS-1:0] release_grant;
+  logic                            dec_line_end;
+  logic                            dec_wait_end;
+  logic                            serve_end_valid;
+  logic           [     MSHRS-1:0] claim;
+  logic           [     MSHRS-1:0] wait_match;
+  logic           [     MSHRS-1:0] serve_candidate;
 
-  logic           [WB_ENTRIES-1:0]                  wb_match;
-  logic                                             alloc_decision;
-  logic                                             check_valid;
-  mshr_idx_t                                        check_entry;
-  line_addr_t                                       check_line;
-  logic                                             check_read;
-  logic                                             check_hit;
-  logic                                             read_dropped;
-  logic                                             read_drop_r;
-  mshr_idx_t                                        read_drop_entry_r;
-  logic           [     MSHRS-1:0]                  read_drop;
-  logic                                             check_grant;
-  line_addr_t                                       match_line;
-  logic           [     MSHRS-1:0]                  stale;
-  logic           [     MSHRS-1:0]                  check;
-  logic           [     MSHRS-1:0]                  dec_on_entry;
-  logic           [     MSHRS-1:0]                  dec_on_source;
-  logic           [     MSHRS-1:0]                  dec_on_pred;
+  logic           [WB_ENTRIES-1:0] wb_match;
+  logic                            alloc_decision;
+  logic                            check_valid;
+  mshr_idx_t                       check_entry;
+  line_addr_t                      check_line;
+  logic                            check_read;
+  logic                            check_hit;
+  logic                            read_dropped;
+  logic                            read_drop_r;
+  mshr_idx_t                       read_drop_entry_r;
+  logic           [     MSHRS-1:0] read_drop;
+  logic                            check_grant;
+  line_addr_t                      match_line;
+  logic           [     MSHRS-1:0] stale;
+  logic           [     MSHRS-1:0] check;
+  logic           [     MSHRS-1:0] dec_on_entry;
+  logic           [     MSHRS-1:0] dec_on_source;
+  logic           [     MSHRS-1:0] dec_on_pred;
 
-  seq_t           [           1:0][ORDER_SLOTS-1:0] issue_count;
-  seq_t           [           1:0][ORDER_SLOTS-1:0] done_count;
 
   // order slot of the compare stage, looked up for the decide stage
-  logic                                             compare_write;
-  order_slot_t                                      compare_slot;
-  seq_t                                             compare_issue;
-  seq_t                                             compare_done;
-  logic                                             take_match;
-  logic                                             commit_match;
-  logic                                             compare_replay;
-  seq_t                                             compare_seq;
-  logic                                             seq_step;
-  logic                                             due_nxt;
-  order_slot_t                                      view_slot_r;
-  seq_t                                             view_issue_r;
-  logic                                             view_take_r;
-  seq_t                                             view_done_base_r;
-  logic                                             view_commit_r;
-  seq_t                                             view_done;
-  logic                                             view_due_r;
-  logic                                             claim_nxt;
-  logic                                             wb_coming;
-  logic           [     MSHRS-1:0]                  claim_r;
+  logic                            compare_write;
+  order_slot_t                     compare_slot;
+  seq_t                            compare_issue;
+  seq_t                            compare_done;
+  logic                            take_match;
+  logic                            commit_match;
+  logic                            compare_replay;
+  seq_t                            compare_seq;
+  seq_t                            compare_seq_next;
+  seq_t                            compare_seq_skip;
+  logic                            seq_step;
+  logic                            due_nxt;
+  order_slot_t                     view_slot_r;
+  logic                            view_write_r;
+  seq_t                            view_seq_r;
+  seq_t                            view_succ_r;
+  seq_t                            view_done_base_r;
+  logic                            view_commit_r;
+  logic                            view_due_r;
+  logic                            claim_nxt;
+  logic                            wb_coming;
+  logic           [     MSHRS-1:0] claim_r;
 
   // line CAM of the compare stage, registered for the decide stage
-  mshr_idx_t                                        free_first;
-  mshr_idx_t                                        free_second;
-  mshr_idx_t                                        cam_line_entry;
-  mshr_idx_t                                        cam_wait_tail;
-  logic                                             same_line;
-  logic                                             cam_line_hit_r;
-  mshr_idx_t                                        cam_line_entry_r;
-  logic                                             cam_wait_hit_r;
-  mshr_idx_t                                        cam_wait_tail_r;
-  mshr_idx_t                                        cam_free_first_r;
-  mshr_idx_t                                        cam_free_second_r;
-  logic                                             same_line_r;
+  mshr_idx_t                       free_first;
+  mshr_idx_t                       free_second;
+  mshr_idx_t                       cam_line_entry;
+  mshr_idx_t                       cam_wait_tail;
+  logic                            same_line;
+  logic                            cam_line_hit_r;
+  mshr_idx_t                       cam_line_entry_r;
+  logic                            cam_wait_hit_r;
+  mshr_idx_t                       cam_wait_tail_r;
+  mshr_idx_t                       cam_free_first_r;
+  mshr_idx_t                       cam_free_second_r;
+  logic                            same_line_r;
 
   // decision of the op one ahead
-  logic                                             ahead_valid_r;
-  op_e                                              ahead_op_r;
-  dec_e                                             ahead_kind_r;
-  mshr_idx_t                                        ahead_entry_r;
-  logic                                             ahead_alloc;
-  logic                                             ahead_wait;
-  logic                                             ahead_taken;
+  logic                            ahead_valid_r;
+  op_e                             ahead_op_r;
+  dec_e                            ahead_kind_r;
+  mshr_idx_t                       ahead_entry_r;
+  logic                            ahead_alloc;
+  logic                            ahead_wait;
+  logic                            ahead_taken;
 
-  logic                                             pick_valid;
-  mshr_idx_t                                        pick_index;
-  logic                                             serve_pick_valid;
-  mshr_idx_t                                        serve_pick;
-  logic                                             release_pick_valid;
-  mshr_idx_t                                        release_pick;
-  logic                                             release_valid_r;
-  mshr_idx_t                                        release_entry_r;
-  logic                                             release_error_r;
-  owner_t                                           release_domain_r;
-  logic                                             wb_coming_r;
+  logic                            pick_valid;
+  mshr_idx_t                       pick_index;
+  logic                            serve_pick_valid;
+  logic                            serve_fail_last_r;
+  logic                            serve_cancel;
+  logic                            serve_valid;
+  mshr_idx_t                       serve_pick;
+  target_idx_t                     serve_index_r;
+  target_ticket_t                  serve_ticket_r;
+  seq_t                            serve_succ_r;
+  logic                            release_pick_valid;
+  mshr_idx_t                       release_pick;
+  logic                            release_valid_r;
+  mshr_idx_t                       release_entry_r;
+  logic                            release_error_r;
+  owner_t                          release_domain_r;
 
   // target rows
-  logic                                             target_write;
-  logic                                             head_write;
-  target_idx_t                                      write_index;
-  mshr_target_t                                     incoming;
-  logic           [     MSHRS-1:0]                  entry_write;
+  logic                            target_write;
+  logic                            head_write;
+  target_idx_t                     write_index;
+  mshr_target_t                    incoming;
+  logic           [     MSHRS-1:0] entry_write;
 
   // due tracking
-  logic                                             incoming_due;
-  logic                                             load_due;
-  logic           [           1:0]                  due_valid;
-  target_ticket_t [           1:0]                  due_ticket;
-  target_ticket_t                                   serve_ticket;
-  target_ticket_t                                   load_row;
-  target_ticket_t                                   load_ticket;
-  seq_t                                             load_done;
+  logic                            incoming_due;
+  logic                            load_due;
+  logic           [           1:0] due_valid;
+  target_ticket_t [           1:0] due_ticket;
+  target_ticket_t                  serve_ticket;
+  target_ticket_t                  load_row;
+  target_ticket_t                  load_ticket;
+  seq_t                            load_done;
 
   // service, picked in one cycle and issued in the next
-  logic                                             r_space;
-  logic                                             b_space;
-  logic                                             dq_space;
-  logic                                             pipe_commit;
-  logic                                             take_ticket;
-  mcmd_e                                            serve_kind;
-  logic                                             mcmd_valid_r;
-  mshr_idx_t                                        mcmd_entry_r;
-  mcmd_e                                            mcmd_kind_r;
-  logic                                             mcmd_error_r;
-  logic                                             mcmd_last_r;
-  mshr_target_t                                     served_row;
+  logic                            r_space;
+  logic                            b_space;
+  logic                            dq_space;
+  logic           [DQ_FREE_BITS:0] dq_booked;
+  logic                            pipe_commit;
+  logic                            take_ticket;
+  mcmd_e                           serve_kind;
+  logic                            mcmd_valid_r;
+  mshr_idx_t                       mcmd_entry_r;
+  mcmd_e                           mcmd_kind_r;
+  logic                            mcmd_error_r;
+  logic                            mcmd_last_r;
+  mshr_target_t                    served_row;
 
   // qualified payloads
   always_comb begin
-    compare_op       = i_compare_valid ? i_compare_op : '0;
-    decide_op        = i_decide_valid ? i_decide_op : '0;
-    decision         = dec_final(i_decide_valid, i_decide_pre, i_decide_class, o_view);
-    fill_done_entry  = i_fill_done_valid ? i_fill_done_entry : '0;
-    fill_done_err    = i_fill_done_valid && i_fill_done_err;
-    fb_release_entry = i_fb_release_valid ? i_fb_release_entry : '0;
-    wb_set_idx       = i_wb_set_valid ? i_wb_set_idx : '0;
-    wb_clr_idx       = i_wb_clr_valid ? i_wb_clr_idx : '0;
+    compare_op    = i_compare_valid ? i_compare_op : '0;
+    decide_op     = i_decide_valid ? i_decide_op : '0;
+    decision      = dec_final(i_decide_valid, i_decide_pre, i_decide_class, o_view);
+    fill_done_err = i_fill_done_valid && i_fill_done_err;
+    wb_set_idx    = i_wb_set_valid ? i_wb_set_idx : '0;
   end
 
-  // entries named by the decision, decoded once for the file
+  // decision kind and entries, decoded once for the file
   always_comb begin
+    for (int k = 0; k < DEC_KINDS; k++) begin
+      dec_kind[k] = decision.valid && (decision.kind == dec_e'(k));
+    end
+    dec_replay     = decision.op == OP_REPLAY;
+    dec_full_write = decision.req.is_write && decision.req.full_line;
     for (int e = 0; e < MSHRS; e++) begin
       dec_on_entry[e]  = decision.valid && (decision.entry == mshr_idx_t'(e));
       dec_on_source[e] = decision.valid && (decision.src_entry == mshr_idx_t'(e));
       dec_on_pred[e]   = decision.wait_pred == mshr_idx_t'(e);
+      fill_done[e]     = i_fill_done_valid && (i_fill_done_entry == mshr_idx_t'(e));
+      fb_release[e]    = i_fb_release_valid && (i_fb_release_entry == mshr_idx_t'(e));
+    end
+    for (int k = 0; k < WB_ENTRIES; k++) begin
+      wb_clr[k] = i_wb_clr_valid && (i_wb_clr_idx == wb_idx_t'(k));
     end
   end
 
@@ -266,71 +285,73 @@ module cht_mshr
     cht_mshr_entry #(
         .INDEX(e)
     ) u_entry (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_walking         (i_walking),
-        .i_compare_line    (i_compare_op.req.line),
-        .i_dec_nxt         (decision),
-        .i_wb_match        (wb_match),
-        .i_dec_on_entry    (dec_on_entry[e]),
-        .i_dec_on_source   (dec_on_source[e]),
-        .i_dec_on_pred     (dec_on_pred[e]),
-        .i_wb_set_valid    (i_wb_set_valid),
-        .i_wb_block        (wb_coming_r),
-        .i_wb_clr_valid    (i_wb_clr_valid),
-        .i_wb_clr_idx      (wb_clr_idx),
-        .i_check           (check[e]),
-        .i_read_drop       (read_drop[e]),
-        .i_fill_done_valid (i_fill_done_valid),
-        .i_fill_done_entry (fill_done_entry),
-        .i_fill_done_err   (fill_done_err),
-        .i_fb_release_valid(i_fb_release_valid),
-        .i_fb_release_entry(fb_release_entry),
-        .i_ar_grant        (ar_grant[e]),
-        .i_fill_grant      (fill_grant[e]),
-        .i_replay_grant    (replay_grant[e]),
-        .i_serve           (serve_grant[e]),
-        .i_release_grant   (release_grant[e]),
-        .i_dec_line_end    (dec_line_end),
-        .i_dec_wait_end    (dec_wait_end),
-        .i_serve_end_valid (serve_end_valid),
-        .i_serve_end_entry (serve_pick),
-        .i_write           (entry_write[e]),
-        .i_write_index     (write_index),
-        .i_incoming        (incoming),
-        .i_incoming_due    (incoming_due),
-        .i_load_ticket     (load_ticket),
-        .i_load_due        (load_due),
-        .i_due_valid       (due_valid),
-        .i_due_ticket      (due_ticket),
-        .o_free            (free[e]),
-        .o_live            (live[e]),
-        .o_line_hit        (line_hit[e]),
-        .o_accepts         (accepts[e]),
-        .o_next_target     (next_target[e]),
-        .o_wait_hit        (wait_hit[e]),
-        .o_waiting         (waiting[e]),
-        .o_tail            (tail[e]),
-        .o_hazard          (hazard[e]),
-        .o_stale           (stale[e]),
-        .o_line            (line[e]),
-        .o_owner           (owner[e]),
-        .o_dirty           (dirty[e]),
-        .o_token_domain    (token_domain[e]),
-        .o_ar_request      (ar_request[e]),
-        .o_fill_request    (fill_request[e]),
-        .o_replay_request  (replay_request[e]),
-        .o_is_probe        (is_probe[e]),
-        .o_head_error      (head_error[e]),
-        .o_serve_request   (serve_request[e]),
-        .o_due             (due[e]),
-        .o_held            (held[e]),
-        .o_fill_error      (fill_error[e]),
-        .o_last            (last[e]),
-        .o_next_index      (next_index[e]),
-        .o_next_ticket     (next_ticket[e]),
-        .o_loading         (loading[e]),
-        .o_release_request (release_request[e])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_walking        (i_walking),
+        .i_compare_line   (i_compare_op.req.line),
+        .i_dec_nxt        (decision),
+        .i_dec_kind       (dec_kind),
+        .i_dec_replay     (dec_replay),
+        .i_dec_full_write (dec_full_write),
+        .i_wb_match       (wb_match),
+        .i_dec_on_entry   (dec_on_entry[e]),
+        .i_dec_on_source  (dec_on_source[e]),
+        .i_dec_on_pred    (dec_on_pred[e]),
+        .i_wb_set_valid   (i_wb_set_valid),
+        .i_wb_coming      (wb_coming),
+        .i_wb_clr         (wb_clr),
+        .i_check          (check[e]),
+        .i_read_drop      (read_drop[e]),
+        .i_fill_done      (fill_done[e]),
+        .i_fill_done_err  (fill_done_err),
+        .i_fb_release     (fb_release[e]),
+        .i_ar_grant       (ar_grant[e]),
+        .i_fill_grant     (fill_grant[e]),
+        .i_replay_grant   (replay_grant[e]),
+        .i_serve          (serve_grant[e]),
+        .i_release_grant  (release_grant[e]),
+        .i_dec_line_end   (dec_line_end),
+        .i_dec_wait_end   (dec_wait_end),
+        .i_serve_end_valid(serve_end_valid),
+        .i_serve_end_entry(serve_pick),
+        .i_write          (entry_write[e]),
+        .i_write_index    (write_index),
+        .i_incoming       (incoming),
+        .i_incoming_due   (incoming_due),
+        .i_load_ticket    (load_ticket),
+        .i_load_due       (load_due),
+        .i_due_valid      (due_valid),
+        .i_due_ticket     (due_ticket),
+        .o_free           (free[e]),
+        .o_live           (live[e]),
+        .o_line_hit       (line_hit[e]),
+        .o_accepts        (accepts[e]),
+        .o_next_target    (next_target[e]),
+        .o_wait_hit       (wait_hit[e]),
+        .o_waiting        (waiting[e]),
+        .o_tail           (tail[e]),
+        .o_hazard         (hazard[e]),
+        .o_stale          (stale[e]),
+        .o_line           (line[e]),
+        .o_owner          (owner[e]),
+        .o_dirty          (dirty[e]),
+        .o_token_domain   (token_domain[e]),
+        .o_ar_request     (ar_request[e]),
+        .o_fill_request   (fill_request[e]),
+        .o_replay_request (replay_request[e]),
+        .o_is_probe       (is_probe[e]),
+        .o_head_error     (head_error[e]),
+        .o_serve_request  (serve_request[e]),
+        .o_due            (due[e]),
+        .o_held           (held[e]),
+        .o_fill_error     (fill_error[e]),
+        .o_last           (last[e]),
+        .o_next_index     (next_index[e]),
+        .o_next_ticket    (next_ticket[e]),
+        .o_next_succ      (next_succ[e]),
+        .o_loading        (loading[e]),
+        .o_release_request(release_request[e]),
+        .o_retried        (retried[e])
     );
   end
 
@@ -345,16 +366,24 @@ module cht_mshr
       .i_take_write       (decision.req.is_write),
       .i_take_slot        (decision.ticket.slot),
       .i_take_seq         (decision.ticket.seq),
+      .i_take_next        (view_succ_r),
       .i_pipe_commit_valid(pipe_commit),
       .i_pipe_commit_write(decision.req.is_write),
-      .i_pipe_commit_slot (decision.ticket.slot),
+      .i_pipe_commit_slot (view_slot_r),
       .i_pipe_commit_seq  (decision.ticket.seq),
-      .i_mshr_commit_valid(serve_pick_valid),
+      .i_pipe_commit_next (view_succ_r),
+      .i_mshr_commit_valid(serve_valid),
       .i_mshr_commit_write(serve_ticket.is_write),
       .i_mshr_commit_slot (serve_ticket.ticket.slot),
       .i_mshr_commit_seq  (serve_ticket.ticket.seq),
-      .o_issue            (issue_count),
-      .o_done             (done_count)
+      .i_mshr_commit_next (serve_succ_r),
+      .i_compare_write    (compare_write),
+      .i_compare_slot     (compare_slot),
+      .o_compare_issue    (compare_issue),
+      .o_compare_done     (compare_done),
+      .i_load_write       (load_ticket.is_write),
+      .i_load_slot        (load_ticket.ticket.slot),
+      .o_load_done        (load_done)
   );
 
   // target rows, one write a decision
@@ -387,8 +416,8 @@ module cht_mshr
       .WIDTH($bits(mshr_target_t))
   ) u_target_ram (
       .i_clk  (i_clk),
-      .i_re   (serve_pick_valid),
-      .i_raddr({serve_pick, next_index[serve_pick]}),
+      .i_re   (serve_valid),
+      .i_raddr({serve_pick, serve_index_r}),
       .o_rdata(served_row),
       .i_we   (target_write),
       .i_waddr({decision.entry, write_index}),
@@ -401,8 +430,8 @@ module cht_mshr
       .WIDTH($bits(target_ticket_t))
   ) u_ticket_ram (
       .i_clk  (i_clk),
-      .i_re   (serve_pick_valid),
-      .i_raddr({serve_pick, next_index[serve_pick] + 1'b1}),
+      .i_re   (serve_valid),
+      .i_raddr({serve_pick, serve_index_r + 1'b1}),
       .o_rdata(load_row),
       .i_we   (target_write),
       .i_waddr({decision.entry, write_index}),
@@ -412,23 +441,24 @@ module cht_mshr
   // due tracking
   // A commit makes the ticket one above it due. A target that becomes the next one of its entry
   // looks up its slot once: the decision's target through the decide stage's lookup, the target
-  // behind a served one when its ticket arrives from the rows.
-  assign serve_ticket = next_ticket[serve_pick];
+  // behind a served one when its ticket arrives from the rows. Both commits broadcast the
+  // successor of their ticket from registers, the pipeline's from the view and the service's
+  // from its pick.
+  assign serve_ticket = serve_ticket_r;
   // a row that no entry loads may never have been written
-  assign load_ticket = (mcmd_valid_r && loading[mcmd_entry_r]) ? load_row : '0;
-  assign load_done = done_count[load_ticket.is_write][load_ticket.ticket.slot];
+  assign load_ticket  = (mcmd_valid_r && loading[mcmd_entry_r]) ? load_row : '0;
 
   always_comb begin
     due_valid[0] = pipe_commit;
     due_ticket[0].is_write = decision.req.is_write;
-    due_ticket[0].ticket.slot = decision.ticket.slot;
-    due_ticket[0].ticket.seq = decision.ticket.seq + 1'b1;
-    due_valid[1] = serve_pick_valid;
+    due_ticket[0].ticket.slot = view_slot_r;
+    due_ticket[0].ticket.seq = view_succ_r;
+    due_valid[1] = serve_valid;
     due_ticket[1].is_write = serve_ticket.is_write;
     due_ticket[1].ticket.slot = serve_ticket.ticket.slot;
-    due_ticket[1].ticket.seq = serve_ticket.ticket.seq + 1'b1;
-    incoming_due = (decision.ticket.seq == view_done) ||
-        (due_valid[1] && (due_ticket[1] == {decision.req.is_write, decision.ticket}));
+    due_ticket[1].ticket.seq = serve_succ_r;
+    incoming_due = view_due_r || (due_valid[1] && (due_ticket[1] == {view_write_r, view_slot_r,
+                                                                      view_seq_r}));
     load_due = (load_ticket.ticket.seq == load_done) ||
         (due_valid[0] && (due_ticket[0] == load_ticket)) ||
         (due_valid[1] && (due_ticket[1] == load_ticket));
@@ -518,19 +548,19 @@ module cht_mshr
   assign compare_write = compare_op.req.is_write;
   assign compare_slot = (compare_op.op == OP_REPLAY) ? compare_op.ticket.slot :
       compare_op.req.order_slot;
-  assign compare_issue = issue_count[compare_write][compare_slot];
-  assign compare_done = done_count[compare_write][compare_slot];
   assign take_match = take_ticket && (decision.req.is_write == compare_write) &&
       (decision.ticket.slot == compare_slot);
   assign commit_match = (pipe_commit && (decision.req.is_write == compare_write) &&
                          (decision.ticket.slot == compare_slot)) ||
-      (serve_pick_valid && (serve_ticket.is_write == compare_write) &&
+      (serve_valid && (serve_ticket.is_write == compare_write) &&
        (serve_ticket.ticket.slot == compare_slot));
   // the due compare is made for each way the two counts can move, to keep the adders off the
   // paths of the late matches
   assign compare_replay = compare_op.op == OP_REPLAY;
   assign compare_seq = compare_replay ? compare_op.ticket.seq : compare_issue;
   assign seq_step = take_match && !compare_replay;
+  assign compare_seq_next = compare_seq + 1'b1;
+  assign compare_seq_skip = compare_seq + seq_t'(2);
 
   always_comb begin
     if (seq_step == commit_match) begin
@@ -545,22 +575,22 @@ module cht_mshr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       view_slot_r      <= '0;
-      view_issue_r     <= '0;
-      view_take_r      <= 1'b0;
+      view_write_r     <= 1'b0;
+      view_seq_r       <= '0;
+      view_succ_r      <= '0;
       view_done_base_r <= '0;
       view_commit_r    <= 1'b0;
       view_due_r       <= 1'b0;
     end else begin
       view_slot_r      <= compare_slot;
-      view_issue_r     <= compare_issue;
-      view_take_r      <= take_match;
+      view_write_r     <= compare_write;
+      view_seq_r       <= seq_step ? compare_seq_next : compare_seq;
+      view_succ_r      <= seq_step ? compare_seq_skip : compare_seq_next;
       view_done_base_r <= compare_done;
       view_commit_r    <= commit_match;
       view_due_r       <= due_nxt;
     end
   end
-
-  assign view_done = view_done_base_r + seq_t'(view_commit_r);
 
   always_comb begin
     o_view = '0;
@@ -571,7 +601,7 @@ module cht_mshr
     o_view.wait_hit = ahead_wait || (cam_wait_hit_r && waiting[cam_wait_tail_r]);
     o_view.wait_tail = ahead_wait ? ahead_entry_r : cam_wait_tail_r;
     o_view.next_ticket.slot = view_slot_r;
-    o_view.next_ticket.seq = view_issue_r + seq_t'(view_take_r);
+    o_view.next_ticket.seq = view_seq_r;
     o_view.due = view_due_r;
     o_view.free_entry  = (ahead_taken && (ahead_entry_r == cam_free_first_r)) ?
         cam_free_second_r : cam_free_first_r;
@@ -622,24 +652,18 @@ module cht_mshr
       ((decision.kind == DEC_FILL) || (decision.kind == DEC_FILL_BYPASS));
   assign dec_wait_end = decision.valid && (decision.op == OP_REPLAY) &&
       (decision.kind != DEC_WAIT) && (decision.kind != DEC_NONE);
-  assign serve_end_valid = serve_pick_valid && !held[serve_pick] && fill_error[serve_pick] &&
+  assign serve_end_valid = serve_valid && !held[serve_pick] && fill_error[serve_pick] &&
       last[serve_pick];
 
-  // a writeback entry is allocated at the edge after a decision that writes a line back
-  assign wb_coming = decision.valid &&
-      ((((decision.kind == DEC_FILL) || (decision.kind == DEC_WALK)) && decision.victim_valid &&
-        decision.victim_dirty) ||
-       ((decision.kind == DEC_FILL_BYPASS) && (decision.victim_dirty || decision.line_dirty)));
-
-  // No memory read or FILL is picked in the cycle of a writeback's announcement, because an entry
-  // becomes stale only at its end and a read that is not stale leaves in the next cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_coming_r <= 1'b0;
-    end else begin
-      wb_coming_r <= wb_coming;
-    end
-  end
+  // A writeback entry is allocated at the edge after a decision that writes a line back. Only
+  // FILL and WALK ops write lines back, and their kinds come from the early decision alone, so the
+  // flag is taken from there.
+  assign wb_coming = i_decide_valid &&
+      ((((i_decide_pre.kind == DEC_FILL) || (i_decide_pre.kind == DEC_WALK)) &&
+        i_decide_pre.victim_valid && i_decide_pre.victim_dirty) ||
+       ((i_decide_pre.kind == DEC_FILL_BYPASS) &&
+        (i_decide_pre.victim_dirty || i_decide_pre.line_dirty))) &&
+      ((i_decide_pre.op == OP_FILL) || (i_decide_pre.op == OP_WALK));
 
   // downstream reads, fill and replay offers
   cht_mshr_offer u_offer (
@@ -653,11 +677,10 @@ module cht_mshr
       .i_fill_request   (fill_request),
       .i_replay_request (replay_request),
       .i_claim          (claim),
-      .i_claim_next     (line_hit & {MSHRS{claim_nxt}}),
-      .i_wb_coming      (wb_coming),
       .i_is_probe       (is_probe),
       .i_owner          (owner),
       .i_dirty          (dirty),
+      .i_retried        (retried),
       .i_hazard         (hazard),
       .i_stale          (stale),
       .o_check_valid    (check_valid),
@@ -696,20 +719,21 @@ module cht_mshr
   assign b_space = i_b_free >= ($clog2(
       BQ_DEPTH + 1
   ))'(SERVE_ROOM + PICK_ROOM + 32'(serve_pick_valid && serve_ticket.is_write));
-  assign dq_space = i_dq_free >= ($clog2(
-      DQ_DEPTH + 1
-  ))'(QUEUE_ROOM + PICK_ROOM + 32'(mcmd_valid_r) + 32'(serve_pick_valid));
 
-  // command slots taken by the pick and the command register, which the free count shows a cycle later
+  // The tag arbiter issues only while two command slots remain after every reservation in flight,
+  // and service may take the last one. The free count shows an arbiter issue, a pick and a
+  // command only after the command register, so both sides count these registers.
+  assign dq_booked = (DQ_FREE_BITS + 1)'(i_tag_issue) + (DQ_FREE_BITS + 1)'(serve_pick_valid) +
+      (DQ_FREE_BITS + 1)'(mcmd_valid_r);
+  assign dq_space = (DQ_FREE_BITS + 1)'(i_dq_free) > dq_booked;
+
   assign o_dq_rsv = 2'(serve_pick_valid) + 2'(mcmd_valid_r);
 
-  // the entry in service and a last failed-fill target the next decide stage may merge behind are
-  // left out
+  // the entry in service is left out
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
       serve_candidate[e] = serve_request[e] && due[e] && dq_space && !serve_grant[e] &&
-          (next_ticket[e].is_write ? b_space : r_space) &&
-          !(line_hit[e] && claim_nxt && fill_error[e] && last[e]);
+          (next_ticket[e].is_write ? b_space : r_space);
     end
   end
 
@@ -734,6 +758,20 @@ module cht_mshr
     end
   end
 
+  // the picked target's row index and ticket, which hold until its service
+  always_ff @(posedge i_clk) begin
+    serve_index_r     <= next_index[pick_index];
+    serve_ticket_r    <= next_ticket[pick_index];
+    serve_succ_r      <= next_succ[pick_index];
+    serve_fail_last_r <= fill_error[pick_index] && last[pick_index];
+  end
+
+  // The last target of a failed fill closes its entry, so its service is dropped when the decide
+  // stage may merge behind it. The check is made at the service from the claim register, to keep
+  // the line CAM of the compare stage off the pick, and the target is picked again later.
+  assign serve_cancel = serve_fail_last_r && claim[serve_pick];
+  assign serve_valid  = serve_pick_valid && !serve_cancel;
+
   always_comb begin
     serve_kind = serve_ticket.is_write ? MCMD_SERVE_WRITE : MCMD_SERVE_READ;
     if (held[serve_pick]) begin
@@ -744,12 +782,12 @@ module cht_mshr
       end
     end
     for (int e = 0; e < MSHRS; e++) begin
-      serve_grant[e] = serve_pick_valid && (serve_pick == mshr_idx_t'(e));
+      serve_grant[e] = serve_valid && (serve_pick == mshr_idx_t'(e));
     end
   end
 
-  assign o_rsv_r = serve_pick_valid && !serve_ticket.is_write;
-  assign o_rsv_b = serve_pick_valid && serve_ticket.is_write;
+  assign o_rsv_r = serve_valid && !serve_ticket.is_write;
+  assign o_rsv_b = serve_valid && serve_ticket.is_write;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -759,7 +797,7 @@ module cht_mshr
       mcmd_error_r <= 1'b0;
       mcmd_last_r  <= 1'b0;
     end else begin
-      mcmd_valid_r <= serve_pick_valid;
+      mcmd_valid_r <= serve_valid;
       mcmd_entry_r <= serve_pick;
       mcmd_kind_r <= serve_kind;
       mcmd_error_r <= held[serve_pick] ? head_error[serve_pick] : fill_error[serve_pick];
@@ -824,6 +862,40 @@ module cht_mshr
   end
 
 `ifndef SYNTHESIS
+  logic wb_coming_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_coming_r <= 1'b0;
+    end else begin
+      wb_coming_r <= wb_coming;
+    end
+  end
+
+  // ticket counters of every order slot, kept apart from the order table for the checks
+  seq_t [1:0][ORDER_SLOTS-1:0] issue_count;
+  seq_t [1:0][ORDER_SLOTS-1:0] done_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_count <= '0;
+      done_count  <= '0;
+    end else begin
+      if (take_ticket) begin
+        issue_count[decision.req.is_write][decision.ticket.slot] <=
+            issue_count[decision.req.is_write][decision.ticket.slot] + 1'b1;
+      end
+      if (pipe_commit) begin
+        done_count[decision.req.is_write][decision.ticket.slot] <=
+            done_count[decision.req.is_write][decision.ticket.slot] + 1'b1;
+      end
+      if (serve_valid) begin
+        done_count[serve_ticket.is_write][serve_ticket.ticket.slot] <=
+            done_count[serve_ticket.is_write][serve_ticket.ticket.slot] + 1'b1;
+      end
+    end
+  end
+
   logic                    duplicate_line;
   logic        [MSHRS-1:0] line_owner;
   logic        [MSHRS-1:0] wait_owner;
@@ -841,8 +913,8 @@ module cht_mshr
   a_view_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_decide_valid |-> (o_view.next_ticket.slot == decide_slot) &&
-      (o_view.next_ticket.seq == issue_count[decide_write][decide_slot]) &&
-      (view_done == done_count[decide_write][decide_slot]) &&
+      ((decide_op.op == OP_REPLAY) || (o_view.next_ticket.seq == issue_count[decide_write][decide_slot])) &&
+      (view_done_base_r + seq_t'(view_commit_r) == done_count[decide_write][decide_slot]) &&
       (o_view.due == (decide_seq == done_count[decide_write][decide_slot])));
   a_view_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -893,20 +965,38 @@ module cht_mshr
     i_decide_valid && (decide_op.op == OP_NEW) |-> free[o_view.free_entry]);
   a_serve_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    serve_pick_valid |-> serve_ticket.ticket.seq ==
+    serve_valid |-> serve_ticket.ticket.seq ==
       done_count[serve_ticket.is_write][serve_ticket.ticket.slot]);
+  a_dq_booked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (DQ_FREE_BITS + 1)'(i_dq_free) >= dq_booked);
+  a_serve_registers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    serve_pick_valid |-> (serve_ticket_r == next_ticket[serve_pick]) &&
+      (serve_succ_r == next_ticket[serve_pick].ticket.seq + 1'b1) &&
+      (serve_index_r == next_index[serve_pick]));
+  a_view_successor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide_valid && ((decide_op.op == OP_NEW) || (decide_op.op == OP_REPLAY)) |->
+      (decision.ticket.slot == view_slot_r) && (decision.req.is_write == view_write_r) &&
+      (decision.ticket.seq == view_seq_r) && (view_succ_r == view_seq_r + 1'b1) &&
+      (o_view.due == (view_seq_r == view_done_base_r + seq_t'(view_commit_r))));
   a_serve_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    serve_pick_valid |->
-      (i_dq_free >= ($clog2(
-      DQ_DEPTH + 1
-  ))'(QUEUE_ROOM + 32'(mcmd_valid_r))) && (serve_ticket.is_write ? (i_b_free >= ($clog2(
+    serve_pick_valid |-> (serve_ticket.is_write ? (i_b_free >= ($clog2(
       BQ_DEPTH + 1
   ))'(SERVE_ROOM)) : (i_r_free >= ($clog2(
       RQ_LINES + 1
   ))'(SERVE_ROOM))));
   a_wb_set_announced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_set_valid |-> wb_coming_r);
+  a_wb_coming :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb_coming == (decision.valid &&
+                  ((((decision.kind == DEC_FILL) || (decision.kind == DEC_WALK)) &&
+                    decision.victim_valid && decision.victim_dirty) ||
+                   ((decision.kind == DEC_FILL_BYPASS) &&
+                    (decision.victim_dirty || decision.line_dirty)))));
   a_release_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_release_valid |-> release_request[release_entry_r] &&
@@ -915,7 +1005,8 @@ module cht_mshr
   a_serve_still_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     serve_pick_valid |-> serve_request[serve_pick] && due[serve_pick] &&
-      !(claim[serve_pick] && fill_error[serve_pick] && last[serve_pick]));
+      (serve_fail_last_r || !(fill_error[serve_pick] && last[serve_pick])) &&
+      !(serve_valid && claim[serve_pick] && fill_error[serve_pick] && last[serve_pick]));
   a_decide_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     target_write |-> i_decide_valid && (decision.ticket.slot == decide_slot) &&
@@ -963,7 +1054,7 @@ module cht_mshr
     if (target_write) begin
       shadow_r[decision.entry][write_index] <= incoming;
     end
-    if (serve_pick_valid) begin
+    if (serve_valid) begin
       serve_expect_r <= shadow_r[serve_pick][next_index[serve_pick]];
     end
   end
@@ -973,7 +1064,7 @@ module cht_mshr
     o_mcmd_valid |-> served_row == serve_expect_r);
   a_mcmd_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    serve_pick_valid |=> o_mcmd_valid && (o_mcmd.req.order_slot == $past(
+    serve_valid |=> o_mcmd_valid && (o_mcmd.req.order_slot == $past(
       serve_ticket.ticket.slot
   )) && (o_mcmd.req.is_write == $past(
       serve_ticket.is_write

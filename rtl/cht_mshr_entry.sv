@@ -1,7 +1,8 @@
 module cht_mshr_entry
   import cht_pkg::*;
 #(
-    parameter int unsigned INDEX = 0
+    parameter  int unsigned INDEX     = 0,
+    localparam int unsigned DEC_KINDS = 2 ** $bits(dec_e)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -13,6 +14,9 @@ module cht_mshr_entry
     // placement fields of the decision are for the arrays
     input dec_t                        i_dec_nxt,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [ DEC_KINDS-1:0] i_dec_kind,
+    input logic                        i_dec_replay,
+    input logic                        i_dec_full_write,
     input logic       [WB_ENTRIES-1:0] i_wb_match,
 
     // decision on this entry, from its source entry, and naming it as predecessor
@@ -21,19 +25,16 @@ module cht_mshr_entry
     input logic i_dec_on_pred,
 
     // writeback hazards, and the line check of this entry's memory read or FILL offer
-    input logic    i_wb_set_valid,
-    input logic    i_wb_block,
-    input logic    i_wb_clr_valid,
-    input wb_idx_t i_wb_clr_idx,
-    input logic    i_check,
-    input logic    i_read_drop,
+    input logic                  i_wb_set_valid,
+    input logic                  i_wb_coming,
+    input logic [WB_ENTRIES-1:0] i_wb_clr,
+    input logic                  i_check,
+    input logic                  i_read_drop,
 
-    // data path events
-    input logic      i_fill_done_valid,
-    input mshr_idx_t i_fill_done_entry,
-    input logic      i_fill_done_err,
-    input logic      i_fb_release_valid,
-    input mshr_idx_t i_fb_release_entry,
+    // data path events on this entry
+    input logic i_fill_done,
+    input logic i_fill_done_err,
+    input logic i_fb_release,
 
     // grants of this entry
     input logic i_ar_grant,
@@ -90,8 +91,10 @@ module cht_mshr_entry
     output logic           o_last,
     output target_idx_t    o_next_index,
     output target_ticket_t o_next_ticket,
+    output seq_t           o_next_succ,
     output logic           o_loading,
-    output logic           o_release_request
+    output logic           o_release_request,
+    output logic           o_retried
 );
 
   localparam mshr_idx_t SELF = mshr_idx_t'(INDEX);
@@ -150,6 +153,9 @@ module cht_mshr_entry
   target_ticket_t                  next_ticket_r;
   logic                            loading_r;
   logic                            loading_nxt;
+  logic                            retried_r;
+  logic                            retried_nxt;
+  logic                            empty_nxt;
 
   logic                            live;
   logic                            on_entry;
@@ -171,8 +177,8 @@ module cht_mshr_entry
   // decision decode
   assign on_entry = i_dec_on_entry;
   assign on_source = i_dec_on_source;
-  assign replay = i_dec_nxt.op == OP_REPLAY;
-  assign full_write = i_dec_nxt.req.is_write && i_dec_nxt.req.full_line;
+  assign replay = i_dec_replay;
+  assign full_write = i_dec_full_write;
 
   assign held_read = !next_ticket_r.is_write && !head_error_r;
 
@@ -192,6 +198,7 @@ module cht_mshr_entry
     pred_wait_nxt  = pred_wait_r;
     wake_nxt       = wake_r;
     tail_nxt       = tail_r;
+    retried_nxt    = retried_r;
     source_event   = 1'b0;
     serve_event    = 1'b0;
 
@@ -204,7 +211,7 @@ module cht_mshr_entry
     if (i_ar_grant || i_replay_grant) begin
       issued_nxt = 1'b1;
     end
-    if (i_fill_done_valid && (i_fill_done_entry == SELF)) begin
+    if (i_fill_done) begin
       state_nxt      = ST_READY;
       data_ready_nxt = 1'b1;
       fill_error_nxt = i_fill_done_err;
@@ -226,7 +233,7 @@ module cht_mshr_entry
     end
 
     // fill buffer and token release
-    if (i_fb_release_valid && (i_fb_release_entry == SELF)) begin
+    if (i_fb_release) begin
       state_nxt = ST_RELEASE;
     end
     if (i_release_grant) begin
@@ -234,86 +241,90 @@ module cht_mshr_entry
     end
 
     // decisions
-    if (i_dec_nxt.valid) begin
-      unique case (i_dec_nxt.kind)
-        DEC_HIT, DEC_ERR: begin
-          if (replay && on_source) begin
-            state_nxt = ST_RELEASE;
-          end
+    if (i_dec_kind[DEC_HIT] || i_dec_kind[DEC_ERR]) begin
+      if (replay && on_source) begin
+        state_nxt = ST_RELEASE;
+      end
+    end
+    if (i_dec_kind[DEC_HIT_HOLD] || i_dec_kind[DEC_ERR_HOLD]) begin
+      if (on_entry) begin
+        state_nxt  = ST_HELD;
+        line_nxt   = i_dec_nxt.req.line;
+        served_nxt = '0;
+        count_nxt  = COUNT_BITS'(1);
+      end
+    end
+    if (i_dec_kind[DEC_MISS_ALLOC]) begin
+      if (on_entry) begin
+        if (i_walking) begin
+          state_nxt = ST_PROBE;
+        end else begin
+          state_nxt = full_write ? ST_READY : ST_MISS;
         end
-        DEC_HIT_HOLD, DEC_ERR_HOLD: begin
-          if (on_entry) begin
-            state_nxt  = ST_HELD;
-            line_nxt   = i_dec_nxt.req.line;
-            served_nxt = '0;
-            count_nxt  = COUNT_BITS'(1);
-          end
+        line_nxt       = i_dec_nxt.req.line;
+        owner_nxt      = i_dec_nxt.req.domain;
+        dirty_nxt      = i_dec_nxt.req.is_write;
+        fill_error_nxt = 1'b0;
+        data_ready_nxt = full_write;
+        issued_nxt     = 1'b0;
+        count_nxt      = COUNT_BITS'(1);
+        served_nxt     = '0;
+        hazard_nxt     = i_wb_match;
+        stale_nxt      = 1'b0;
+        retried_nxt    = 1'b0;
+      end
+    end
+    if (i_dec_kind[DEC_MISS_MERGE]) begin
+      if (replay && on_source) begin
+        state_nxt = ST_RELEASE;
+      end
+      if (on_entry) begin
+        count_nxt = count_r + 1'b1;
+        dirty_nxt = dirty_r || i_dec_nxt.req.is_write;
+      end
+    end
+    if (i_dec_kind[DEC_WAIT]) begin
+      if (on_entry) begin
+        if (!replay) begin
+          line_nxt = i_dec_nxt.req.line;
+          tail_nxt = 1'b1;
         end
-        DEC_MISS_ALLOC: begin
-          if (on_entry) begin
-            if (i_walking) begin
-              state_nxt = ST_PROBE;
-            end else begin
-              state_nxt = full_write ? ST_READY : ST_MISS;
-            end
-            line_nxt       = i_dec_nxt.req.line;
-            owner_nxt      = i_dec_nxt.req.domain;
-            dirty_nxt      = i_dec_nxt.req.is_write;
-            fill_error_nxt = 1'b0;
-            data_ready_nxt = full_write;
-            issued_nxt     = 1'b0;
-            count_nxt      = COUNT_BITS'(1);
-            served_nxt     = '0;
-            hazard_nxt     = i_wb_match;
-            stale_nxt      = 1'b0;
-          end
-        end
-        DEC_MISS_MERGE: begin
-          if (replay && on_source) begin
-            state_nxt = ST_RELEASE;
-          end
-          if (on_entry) begin
-            count_nxt = count_r + 1'b1;
-            dirty_nxt = dirty_r || i_dec_nxt.req.is_write;
-          end
-        end
-        DEC_WAIT: begin
-          if (on_entry) begin
-            if (!replay) begin
-              line_nxt = i_dec_nxt.req.line;
-              tail_nxt = 1'b1;
-            end
-            state_nxt     = ST_WAIT;
-            pred_nxt      = i_dec_nxt.wait_pred;
-            pred_wait_nxt = i_dec_nxt.wait_on_wait;
-            wake_nxt      = 1'b0;
-            issued_nxt    = 1'b0;
-          end else if (!replay && i_dec_nxt.wait_on_wait && i_dec_on_pred) begin
-            tail_nxt = 1'b0;
-          end
-        end
-        DEC_PROBE_HIT: begin
-          if (on_source) begin
-            state_nxt      = ST_READY;
-            data_ready_nxt = 1'b1;
-            dirty_nxt      = dirty_r || i_dec_nxt.line_dirty;
-            owner_nxt      = i_dec_nxt.line_owner;
-          end
-        end
-        DEC_PROBE_MISS: begin
-          if (on_source) begin
-            state_nxt  = data_ready_r ? ST_READY : ST_MISS;
-            issued_nxt = 1'b0;
-          end
-        end
-        DEC_FILL, DEC_FILL_BYPASS: begin
-          if (on_source) begin
-            state_nxt = ST_DRAIN;
-          end
-        end
-        default: begin
-        end
-      endcase
+        state_nxt     = ST_WAIT;
+        pred_nxt      = i_dec_nxt.wait_pred;
+        pred_wait_nxt = i_dec_nxt.wait_on_wait;
+        wake_nxt      = 1'b0;
+        issued_nxt    = 1'b0;
+      end else if (!replay && i_dec_nxt.wait_on_wait && i_dec_on_pred) begin
+        tail_nxt = 1'b0;
+      end
+    end
+    if (i_dec_kind[DEC_PROBE_HIT]) begin
+      if (on_source) begin
+        state_nxt      = ST_READY;
+        data_ready_nxt = 1'b1;
+        dirty_nxt      = dirty_r || i_dec_nxt.line_dirty;
+        owner_nxt      = i_dec_nxt.line_owner;
+      end
+    end
+    if (i_dec_kind[DEC_PROBE_MISS]) begin
+      if (on_source) begin
+        state_nxt  = data_ready_r ? ST_READY : ST_MISS;
+        issued_nxt = 1'b0;
+      end
+    end
+    if (i_dec_kind[DEC_FILL] || i_dec_kind[DEC_FILL_BYPASS]) begin
+      if (on_source) begin
+        state_nxt   = ST_DRAIN;
+        retried_nxt = 1'b0;
+      end
+    end
+    // A retried FILL leaves the entry as it was before the FILL was offered, and the next offer
+    // carries the flag so that the arbiter issues it behind an empty slot.
+    if (i_dec_kind[DEC_FILL_RETRY]) begin
+      if (on_source) begin
+        state_nxt   = ST_FILLQ;
+        retried_nxt = 1'b1;
+      end
     end
 
     // served out entries request their fill, a merge reopens them
@@ -332,12 +343,16 @@ module cht_mshr_entry
       stale_nxt  = 1'b0;
       hazard_nxt = hazard_nxt | i_wb_match;
     end
+    // A decision that allocates a writeback entry makes the entry stale a cycle before the
+    // announcement, so that an offer or read of the announcement's cycle is checked against it. A
+    // check of the decision's cycle does not see that line, so this comes after its clear.
+    if (i_wb_coming && live) begin
+      stale_nxt = 1'b1;
+    end
     if (i_read_drop) begin
       issued_nxt = 1'b0;
     end
-    if (i_wb_clr_valid) begin
-      hazard_nxt[i_wb_clr_idx] = 1'b0;
-    end
+    hazard_nxt   = hazard_nxt & ~i_wb_clr;
 
     // predecessor events are latched because indices get reused
     source_event = i_dec_nxt.src_entry == pred_nxt;
@@ -357,10 +372,13 @@ module cht_mshr_entry
   // commit broadcasts, and a target that becomes the next one is looked up once by the file. The
   // ticket behind a served target is read from the rows, so it arrives a cycle after the pick, and
   // the entry is not due in that cycle.
+  // A write at the head is fresh, since an allocation restarts the service count. A merge lands
+  // at the count, so it is fresh only when it finds every earlier target served.
   assign pending = (served_r < count_r) || (state_r == ST_HELD);
-  assign fresh = i_write && (COUNT_BITS'(i_write_index) == served_nxt);
   assign advance = i_serve && (state_r != ST_HELD);
-  assign loading_nxt = advance && !fresh && (served_nxt < count_nxt);
+  assign empty_nxt = advance ? (served_r + 1'b1 == count_r) : (served_r == count_r);
+  assign fresh = i_write && ((i_write_index == '0) || empty_nxt);
+  assign loading_nxt = advance && (served_r + 1'b1 < count_r);
 
   always_comb begin
     woken = 1'b0;
@@ -400,6 +418,7 @@ module cht_mshr_entry
       tail_r       <= 1'b0;
       due_r        <= 1'b0;
       loading_r    <= 1'b0;
+      retried_r    <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       dirty_r      <= dirty_nxt;
@@ -415,6 +434,7 @@ module cht_mshr_entry
       tail_r       <= tail_nxt;
       due_r        <= due_nxt;
       loading_r    <= loading_nxt;
+      retried_r    <= retried_nxt;
     end
   end
 
@@ -469,9 +489,8 @@ module cht_mshr_entry
   assign o_held = state_r == ST_HELD;
 
   // tag pipeline and memory requests
-  assign o_ar_request = (state_r == ST_MISS) && !data_ready_r && !issued_r && !(|hazard_r) &&
-      !i_wb_block;
-  assign o_fill_request = (state_r == ST_FILLQ) && !(|hazard_r) && !i_wb_block;
+  assign o_ar_request = (state_r == ST_MISS) && !data_ready_r && !issued_r && !(|hazard_r);
+  assign o_fill_request = (state_r == ST_FILLQ) && !(|hazard_r);
   assign o_is_probe = state_r == ST_PROBE;
   assign o_replay_request = ((state_r == ST_WAIT) && wake_r && !issued_r) ||
       ((state_r == ST_PROBE) && !issued_r && i_walking);
@@ -486,12 +505,17 @@ module cht_mshr_entry
   assign o_due = due_r;
   assign o_next_index = served_r[TARGET_BITS-1:0];
   assign o_next_ticket = next_ticket_r;
+  assign o_next_succ = next_ticket_r.ticket.seq + 1'b1;
+  assign o_retried = retried_r;
   assign o_loading = loading_r;
 
 `ifndef SYNTHESIS
   a_dec_decode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_dec_on_entry == (i_dec_nxt.valid && (i_dec_nxt.entry == SELF))) &&
+      (i_dec_kind == (DEC_KINDS'(i_dec_nxt.valid) << i_dec_nxt.kind)) &&
+      (i_dec_replay == (i_dec_nxt.op == OP_REPLAY)) &&
+      (i_dec_full_write == (i_dec_nxt.req.is_write && i_dec_nxt.req.full_line)) &&
       (i_dec_on_source == (i_dec_nxt.valid && (i_dec_nxt.src_entry == SELF))) &&
       (!i_dec_nxt.valid || (i_dec_on_pred == (i_dec_nxt.wait_pred == SELF))));
   a_alloc_from_free :
@@ -510,8 +534,14 @@ module cht_mshr_entry
       !i_fill_grant);
   a_fill_from_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    on_source && ((i_dec_nxt.kind == DEC_FILL) || (i_dec_nxt.kind == DEC_FILL_BYPASS)) |->
-      state_r == ST_FILLING);
+    on_source && ((i_dec_nxt.kind == DEC_FILL) || (i_dec_nxt.kind == DEC_FILL_BYPASS) ||
+                  (i_dec_nxt.kind == DEC_FILL_RETRY)) |-> state_r == ST_FILLING);
+  a_fresh_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_write |-> fresh == (COUNT_BITS'(i_write_index) == served_nxt) || o_waiting || o_free);
+  a_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    loading_nxt == (advance && !fresh && (served_nxt < count_nxt)));
   a_probe_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     on_source && ((i_dec_nxt.kind == DEC_PROBE_HIT) || (i_dec_nxt.kind == DEC_PROBE_MISS)) |->
@@ -530,10 +560,9 @@ module cht_mshr_entry
     i_fill_grant |-> (state_r == ST_FILLQ) && (hazard_r == '0));
   a_fill_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill_done_valid && (i_fill_done_entry == SELF) |-> (state_r == ST_MISS) && issued_r);
+    i_fill_done |-> (state_r == ST_MISS) && issued_r);
   a_fb_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fb_release_valid && (i_fb_release_entry == SELF) |-> state_r == ST_DRAIN);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fb_release |-> state_r == ST_DRAIN);
   a_serve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_serve |-> o_serve_request);
   a_release :

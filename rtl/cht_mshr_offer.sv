@@ -15,11 +15,10 @@ module cht_mshr_offer
     input logic       [MSHRS-1:0] i_fill_request,
     input logic       [MSHRS-1:0] i_replay_request,
     input logic       [MSHRS-1:0] i_claim,
-    input logic       [MSHRS-1:0] i_claim_next,
-    input logic                   i_wb_coming,
     input logic       [MSHRS-1:0] i_is_probe,
     input owner_t     [MSHRS-1:0] i_owner,
     input logic       [MSHRS-1:0] i_dirty,
+    input logic       [MSHRS-1:0] i_retried,
     /* verilator lint_off UNUSEDSIGNAL */
     // read by the checks only
     input logic       [MSHRS-1:0] i_hazard,
@@ -163,13 +162,12 @@ module cht_mshr_offer
 
   // fill requests
   // The offer is a register, so an entry is offered from the cycle after its pick while it still
-  // asks in that cycle. It is withheld while the decide stage may merge into the entry, now or in
-  // the next cycle, and in the cycle after a decision that allocates a writeback entry, because the
-  // line of that writeback is announced too late to be compared.
+  // asks in that cycle. It is withheld while the decide stage may merge into the entry, which is
+  // applied to the offer rather than to the pick, to keep the line CAM off the pick.
   assign fill_load = !fill_offer_valid_r || i_fill_issue;
 
   always_comb begin
-    fill_ready = i_fill_request & ~i_claim & ~i_claim_next & ~fill_grant & {MSHRS{!i_wb_coming}};
+    fill_ready = i_fill_request & ~i_claim & ~fill_grant;
     fill_candidate = fill_ready;
     if (fill_offer_valid_r) begin
       fill_candidate[fill_offer_r] = 1'b0;
@@ -224,12 +222,13 @@ module cht_mshr_offer
   assign o_check_read = ar_check;
 
   always_comb begin
-    o_fill_valid = fill_offer_valid_r && !i_stale[fill_offer_r];
+    o_fill_valid = fill_offer_valid_r && !i_stale[fill_offer_r] && !i_claim[fill_offer_r];
     o_fill_op = '0;
     o_fill_op.entry = fill_offer_r;
     o_fill_op.req.line = fill_line;
     o_fill_op.req.domain = i_owner[fill_offer_r];
     o_fill_op.fill_dirty = i_dirty[fill_offer_r];
+    o_fill_op.retried = i_retried[fill_offer_r];
     for (int e = 0; e < MSHRS; e++) begin
       fill_grant[e] = i_fill_issue && (fill_offer_r == mshr_idx_t'(e));
     end

@@ -32,6 +32,10 @@ module tb_cht_mshr;
   op_t                                 decide_op;
   mshr_view_t                          view;
   dec_t                                dec_nxt;
+  dec_t                                decide_pre;
+  dec_class_t                          decide_class;
+  logic                                tag_issue;
+  logic       [                   1:0] dq_rsv;
   logic                                fill_valid;
   mshr_op_t                            fill_op;
   logic                                fill_issue;
@@ -77,7 +81,8 @@ module tb_cht_mshr;
       .i_decide_valid    (decide_valid),
       .i_decide_op       (decide_op),
       .o_view            (view),
-      .i_dec_nxt         (dec_nxt),
+      .i_decide_pre      (decide_pre),
+      .i_decide_class    (decide_class),
       .o_fill_valid      (fill_valid),
       .o_fill_op         (fill_op),
       .i_fill_issue      (fill_issue),
@@ -109,6 +114,8 @@ module tb_cht_mshr;
       .o_rsv_r           (rsv_r),
       .o_rsv_b           (rsv_b),
       .i_dq_free         (dq_free),
+      .i_tag_issue       (tag_issue),
+      .o_dq_rsv          (dq_rsv),
       .o_mcmd_valid      (mcmd_valid),
       .o_mcmd            (mcmd),
       .o_release_valid   (release_valid),
@@ -153,6 +160,7 @@ module tb_cht_mshr;
   int         e_targets         [      MSHRS] [      $];
   int         e_served          [      MSHRS];
   bit         e_fill_issued     [      MSHRS];
+  bit         e_retried         [      MSHRS];
   bit         e_needs_read      [      MSHRS];
   bit         e_ar_done         [      MSHRS];
   bit         e_data_ready      [      MSHRS];
@@ -197,13 +205,20 @@ module tb_cht_mshr;
   int         tb_wb_clear_at         [ WB_ENTRIES];
   bit         ar_prev;
 
+  // command queue model, filled by arbiter issues and commands a cycle after them
+  int         dq_used = 0;
+  int         dq_drain_pct = 50;
+  bit         dq_last_issue;
+  bit         dq_last_mcmd;
+  bit         dq_rule_ok        [          2];
+  int         retry_pct = 0;
+  int         seen_retried_fills = 0;
+
   // the pick cycle of a command, one before the command
   bit         pick_rsv_r;
   bit         pick_rsv_b;
   int         pick_r_free;
   int         pick_b_free;
-  int         pick_dq_free;
-  bit         pick_mcmd_valid;
   bit         pick_commit;
   bit         pick_commit_write;
   order_slot_t pick_commit_slot;
@@ -219,7 +234,6 @@ module tb_cht_mshr;
   // levels the free counts move towards
   int         r_free_goal;
   int         b_free_goal;
-  int         dq_free_goal;
 
   // knobs
   bit         generate_random = 1'b0;
@@ -452,22 +466,23 @@ module tb_cht_mshr;
                "view wait hit %0d tail %0d expected %0d", view.wait_hit, view.wait_tail, tail));
         end
 
+        // the expected decision follows the reference entries, only the free entry is the view's
         hit = cache.exists(op.req.line);
         if (op.op == OP_NEW && op.req.is_error) begin
           d.kind = due ? DEC_ERR : DEC_ERR_HOLD;
-        end else if (op.op == OP_NEW && view.wait_hit) begin
+        end else if (op.op == OP_NEW && tail >= 0) begin
           d.kind = DEC_WAIT;
-          d.wait_pred = view.wait_tail;
+          d.wait_pred = mshr_idx_t'(tail);
           d.wait_on_wait = 1'b1;
         end else if (hit) begin
           d.kind = due ? DEC_HIT : DEC_HIT_HOLD;
-        end else if (view.line_hit && view.line_accepts) begin
+        end else if (le >= 0 && e_targets[le].size() < TARGETS && !e_fill_issued[le]) begin
           d.kind   = DEC_MISS_MERGE;
-          d.entry  = view.line_entry;
-          d.target = view.line_next_target;
-        end else if (view.line_hit) begin
+          d.entry  = mshr_idx_t'(le);
+          d.target = target_idx_t'(e_targets[le].size());
+        end else if (le >= 0) begin
           d.kind = DEC_WAIT;
-          d.wait_pred = view.line_entry;
+          d.wait_pred = mshr_idx_t'(le);
           d.wait_on_wait = 1'b0;
         end else begin
           d.kind = DEC_MISS_ALLOC;
@@ -475,6 +490,7 @@ module tb_cht_mshr;
         if (d.kind != DEC_MISS_MERGE) begin
           d.entry = (op.op == OP_REPLAY) ? op.entry : view.free_entry;
         end
+        d.hit = hit && !(op.op == OP_NEW && op.req.is_error);
         if (!recs[serial].decided) begin
           recs[serial].first_kind = d.kind;
         end
@@ -488,15 +504,31 @@ module tb_cht_mshr;
         if (e_state[le] != E_LINE || !e_fill_issued[le]) begin
           fail($sformatf("FILL decision for entry %0d not filling", le));
         end
-        e_state[le] = E_DRAIN;
-        wake_line_waiters(le);
-        if (d.kind == DEC_FILL) begin
-          install(e_line[le]);
-        end else if (op.fill_dirty) begin
-          schedule_writeback(e_line[le]);
+        if (chance(retry_pct) != 0) begin
+          d.kind = DEC_FILL_RETRY;
         end
-        release_events.push_back('{cycle + int'($urandom_range(6, 1)), op.entry, 1'b0});
       end
+      default: begin
+      end
+    endcase
+    if (d.valid && d.kind == DEC_FILL_RETRY) begin
+      // a retried FILL is offered again with its targets, and only the flag changes
+      le = int'(op.entry);
+      e_fill_issued[le] = 1'b0;
+      e_retried[le] = 1'b1;
+    end else if (d.valid && op.op == OP_FILL) begin
+      le = int'(op.entry);
+      e_retried[le] = 1'b0;
+      e_state[le] = E_DRAIN;
+      wake_line_waiters(le);
+      if (d.kind == DEC_FILL) begin
+        install(e_line[le]);
+      end else if (op.fill_dirty) begin
+        schedule_writeback(e_line[le]);
+      end
+      release_events.push_back('{cycle + int'($urandom_range(6, 1)), op.entry, 1'b0});
+    end
+    unique case (op.op)
       OP_PROBE_OLD: begin
         le = int'(op.entry);
         if (old_cache.exists(op.req.line)) begin
@@ -515,6 +547,8 @@ module tb_cht_mshr;
           fail("probe decision for an entry without a probe in flight");
         end
         e_probe[le] = P_DONE;
+      end
+      OP_NEW, OP_REPLAY, OP_FILL: begin
       end
       default: begin
         d.valid = 1'b0;
@@ -578,6 +612,7 @@ module tb_cht_mshr;
         e_targets[e].push_back(serial);
         e_served[e] = 0;
         e_fill_issued[e] = 1'b0;
+        e_retried[e] = 1'b0;
         e_needs_read[e] = !(d.req.is_write && d.req.full_line);
         e_data_ready[e] = !e_needs_read[e];
         e_ar_done[e] = 1'b0;
@@ -618,9 +653,9 @@ module tb_cht_mshr;
     e = int'(mcmd.entry);
     serial = serial_of(mcmd.req);
     seen_mcmd[mcmd.kind] = seen_mcmd.exists(mcmd.kind) ? seen_mcmd[mcmd.kind] + 1 : 1;
-    // the pick a cycle earlier reserved space for the command and one still on its way
-    if (pick_dq_free < 4 + int'(pick_mcmd_valid)) begin
-      fail("command without four data command slots beyond the one on its way");
+    // the target was picked two cycles earlier, with a command slot left after every reservation
+    if (!dq_rule_ok[1]) begin
+      fail("command picked without a free command slot");
     end
     if (mcmd.req.is_write ? (pick_b_free < 3 || !pick_rsv_b || pick_rsv_r) :
         (pick_r_free < 3 || !pick_rsv_r || pick_rsv_b)) begin
@@ -677,8 +712,18 @@ module tb_cht_mshr;
     int serial;
     issue_valid = 1'b0;
     issue_op = '0;
-    if (fill_valid && cycle >= fill_release && (directed_arb || chance(85) != 0)) begin
+    // like the tag arbiter, issue only while two command slots remain after every reservation,
+    // and a retried FILL only behind an empty slot
+    if (int'(dq_free) < int'(tag_issue) + int'(dq_rsv) + 2) begin
+      return;
+    end
+    if (fill_valid && cycle >= fill_release && !(fill_op.retried && tag_issue) &&
+        (directed_arb || chance(85) != 0)) begin
       e = int'(fill_op.entry);
+      if (fill_op.retried != e_retried[e]) begin
+        fail($sformatf("FILL of entry %0d retried flag %0d", e, fill_op.retried));
+      end
+      seen_retried_fills += int'(fill_op.retried);
       if (e_state[e] != E_LINE || e_fill_issued[e] || e_error[e] ||
           e_served[e] != e_targets[e].size()) begin
         fail($sformatf("FILL requested for entry %0d with targets unserved", e));
@@ -901,16 +946,27 @@ module tb_cht_mshr;
         wb_clr_idx   = wb_idx_t'(k);
       end
     end
-    // The counts rise at once and fall by one a cycle at most, as one arbiter issue a cycle
-    // takes space from them.
+    // The response counts rise at once and fall by one a cycle at most, as one arbiter issue a
+    // cycle takes space from them.
     if (cycle % 8 == 0) begin
       r_free_goal = chance(75) != 0 ? $urandom_range(RQ_LINES, 2) : $urandom_range(1, 0);
       b_free_goal = chance(75) != 0 ? $urandom_range(BQ_DEPTH, 2) : $urandom_range(1, 0);
-      dq_free_goal = chance(85) != 0 ? $urandom_range(DQ_DEPTH, 2) : $urandom_range(1, 0);
+      dq_drain_pct = chance(75) != 0 ? 100 : 20;
     end
     r_free = ($clog2(RQ_LINES + 1))'(step_free(int'(r_free), r_free_goal));
     b_free = ($clog2(BQ_DEPTH + 1))'(step_free(int'(b_free), b_free_goal));
-    dq_free = ($clog2(DQ_DEPTH + 1))'(step_free(int'(dq_free), dq_free_goal));
+
+    // The command queue takes an arbiter issue and a command at the edge after them, and drains
+    // at most one command a cycle, slowly in some periods to keep it full.
+    dq_used += int'(dq_last_issue) + int'(dq_last_mcmd);
+    if (dq_used > DQ_DEPTH) begin
+      fail($sformatf("command queue booked %0d slots of %0d", dq_used, DQ_DEPTH));
+      dq_used = DQ_DEPTH;
+    end
+    if (dq_used > 0 && chance(dq_drain_pct) != 0) begin
+      dq_used--;
+    end
+    dq_free = ($clog2(DQ_DEPTH + 1))'(DQ_DEPTH - dq_used);
     arready = chance(70) != 0;
     walk_step();
 
@@ -925,7 +981,10 @@ module tb_cht_mshr;
     compare_op = stage_valid[3] ? stage_op[3] : '0;
     decide_valid = stage_valid[4];
     decide_op = stage_valid[4] ? stage_op[4] : '0;
+    tag_issue = stage_valid[1];
     dec_nxt = '0;
+    decide_pre = '0;
+    decide_class = '0;
     fill_issue = 1'b0;
     replay_issue = 1'b0;
     done_snap = tb_done;
@@ -942,23 +1001,27 @@ module tb_cht_mshr;
         pick_commit_slot == mcmd.req.order_slot) begin
       fail("pipeline and MSHR commits in one slot at one edge");
     end
+    dq_rule_ok[1] = dq_rule_ok[0];
+    dq_rule_ok[0] = int'(dq_free) > int'(tag_issue) + int'(dq_rsv);
     done_snap = tb_done;
     if (decide_valid) begin
       decide();
     end
     announce_writeback();
+    drive_decide();
     pick_rsv_r = rsv_r;
     pick_rsv_b = rsv_b;
     pick_r_free = int'(r_free);
     pick_b_free = int'(b_free);
-    pick_dq_free = int'(dq_free);
-    pick_mcmd_valid = mcmd_valid;
     pick_commit = dec_nxt.valid && (dec_nxt.kind == DEC_HIT || dec_nxt.kind == DEC_ERR);
     pick_commit_write = dec_nxt.req.is_write;
     pick_commit_slot = dec_nxt.ticket.slot;
 
     #1;
+    check_decision();
     arbitrate();
+    dq_last_issue = tag_issue;
+    dq_last_mcmd = mcmd_valid;
     check_ar();
     ar_prev = arvalid && !arready;
     if (release_valid) begin
@@ -990,6 +1053,71 @@ module tb_cht_mshr;
     end
     if (generate_random && new_queue.size() < 4 && chance(60) != 0) begin
       random_request();
+    end
+  endtask
+
+  // The early decision and class the tag pipeline registers for the op at the decide stage. Every
+  // field that depends on the MSHR view is left for the file to fill in.
+  task automatic drive_decide();
+    op_t op;
+    if (dec_nxt.valid && dec_nxt.op == OP_WALK && !decide_valid) begin
+      decide_valid = 1'b1;
+      decide_op = '0;
+      decide_op.op = OP_WALK;
+    end
+    if (!decide_valid) begin
+      return;
+    end
+    op = decide_op;
+    if (op.op == OP_NEW || op.op == OP_REPLAY) begin
+      decide_pre.valid = 1'b1;
+      decide_pre.kind = DEC_HIT;
+      decide_pre.op = op.op;
+      decide_pre.req = op.req;
+      decide_pre.entry = op.entry;
+      decide_pre.src_entry = op.entry;
+      decide_pre.ticket = op.ticket;
+      decide_pre.first = op.op == OP_NEW;
+      decide_pre.hit = dec_nxt.hit;
+      decide_class.is_new = op.op == OP_NEW;
+      decide_class.new_error = (op.op == OP_NEW) && op.req.is_error;
+      decide_class.new_fresh = (op.op == OP_NEW) && !op.req.is_error;
+      decide_class.lookup_hit = dec_nxt.hit;
+      decide_class.lookup_miss = !dec_nxt.hit && !decide_class.new_error;
+    end else begin
+      decide_pre = dec_nxt;
+    end
+  endtask
+
+  // the file's own decision against the expected one
+  task automatic check_decision();
+    dec_t got;
+    got = dut.decision;
+    if (got.valid != dec_nxt.valid || (got.valid && got.kind != dec_nxt.kind)) begin
+      fail($sformatf("decision %0d %s expected %0d %s", got.valid, got.kind.name(), dec_nxt.valid,
+                     dec_nxt.kind.name()));
+      return;
+    end
+    if (!got.valid) begin
+      return;
+    end
+    if (got.op != dec_nxt.op || got.src_entry != dec_nxt.src_entry) begin
+      fail("decision op or source entry");
+    end
+    if ((got.op == OP_NEW || got.op == OP_REPLAY) && got.ticket != dec_nxt.ticket) begin
+      fail($sformatf("decision ticket %0d/%0d expected %0d/%0d", got.ticket.slot, got.ticket.seq,
+                     dec_nxt.ticket.slot, dec_nxt.ticket.seq));
+    end
+    if (got.kind inside {DEC_HIT_HOLD, DEC_ERR_HOLD, DEC_MISS_ALLOC, DEC_MISS_MERGE, DEC_WAIT} &&
+        got.entry != dec_nxt.entry) begin
+      fail($sformatf("decision entry %0d expected %0d", got.entry, dec_nxt.entry));
+    end
+    if (got.kind == DEC_MISS_MERGE && got.target != dec_nxt.target) begin
+      fail("decision target");
+    end
+    if (got.kind == DEC_WAIT && (got.wait_pred != dec_nxt.wait_pred ||
+                                 got.wait_on_wait != dec_nxt.wait_on_wait)) begin
+      fail("decision wait predecessor");
     end
   endtask
 
@@ -1415,7 +1543,10 @@ module tb_cht_mshr;
     wb_line = '0;
     r_free = '0;
     b_free = '0;
-    dq_free = '0;
+    dq_free = ($clog2(DQ_DEPTH + 1))'(DQ_DEPTH);
+    tag_issue = 1'b0;
+    decide_pre = '0;
+    decide_class = '0;
     issue_valid = 1'b0;
     issue_op = '0;
     for (int s = 0; s < 5; s++) begin
@@ -1441,6 +1572,7 @@ module tb_cht_mshr;
     // random traffic
     fill_error_pct = 6;
     bypass_pct = 10;
+    retry_pct = 15;
     fill_delay_max = random_fill_max;
     allow_walk = 1'b1;
     generate_random = 1'b1;
@@ -1472,9 +1604,10 @@ module tb_cht_mshr;
     $display("peak tokens %0d of %0d", peak_tokens, MSHRS);
     $display("walks %0d fill errors %0d writebacks %0d waits on waits %0d waits again %0d",
              seen_walks, seen_fill_errors, seen_wb_sets, seen_wait_on_wait, seen_rewait);
-    for (dec_e k = DEC_HIT; k <= DEC_PROBE_MISS; k = dec_e'(int'(k) + 1)) begin
+    $display("retried FILLs issued %0d", seen_retried_fills);
+    for (dec_e k = DEC_HIT; k <= DEC_FILL_RETRY; k = dec_e'(int'(k) + 1)) begin
       $display("  %-16s %0d", k.name(), seen_dec.exists(k) ? seen_dec[k] : 0);
-      if (count > 0 && !seen_dec.exists(k)) begin
+      if (count > 0 && k != DEC_WALK && !seen_dec.exists(k)) begin
         fail($sformatf("decision %s never exercised", k.name()));
       end
     end
@@ -1487,7 +1620,7 @@ module tb_cht_mshr;
     if (count > 0 && !$test$plusargs(
             "sparse"
         ) && (seen_walks == 0 || seen_fill_errors == 0 || seen_wb_sets == 0 ||
-              seen_wait_on_wait == 0 || seen_rewait == 0)) begin
+              seen_wait_on_wait == 0 || seen_rewait == 0 || seen_retried_fills == 0)) begin
       fail("stimulus missed a case");
     end
     if (errors != 0 || responses != admitted) begin
