@@ -7,12 +7,12 @@ import sys
 KNOWN = {
     "i_clk", "i_rst_n", "i_walking", "i_compare_valid", "i_decide_valid", "i_fill_issue",
     "i_replay_issue", "i_m_arready", "i_fill_done_valid", "i_fb_release_valid", "i_wb_set_valid",
-    "i_wb_clr_valid", "i_wb_line_valid", "i_r_free", "i_b_free", "i_dq_free",
+    "i_wb_clr_valid", "i_wb_line_valid", "i_r_free", "i_b_free", "i_dq_free", "i_tag_issue",
 }
-# the decision's valid bit is the top bit of dec_t
-VALID_TOP = {"i_dec_nxt"}
+# the early decision's valid bit is the top bit of dec_t
+VALID_TOP = {"i_decide_pre"}
 CHECKED = [
-    "o_fill_valid", "o_replay_valid", "o_m_arvalid", "o_rsv_r", "o_rsv_b", "o_mcmd_valid",
+    "o_fill_valid", "o_replay_valid", "o_m_arvalid", "o_rsv_r", "o_rsv_b", "o_dq_rsv", "o_mcmd_valid",
     "o_release_valid",
 ]
 
