@@ -533,8 +533,8 @@ writeback entry. The file has one compare of a line against the known writeback 
 cycle (``wb_set``). It compares the line of the op at the decide stage, and an entry allocated at the edge takes the
 result as its hazard bits.
 
-The entries do not compare an announced line themselves. An announcement makes every live entry stale instead, and the
-line of a stale entry is compared when its memory read or FILL is offered:
+The entries do not compare an announced line themselves. A decision that allocates a writeback entry makes every live
+entry stale instead, and the line of a stale entry is compared when its memory read or FILL is offered:
 
 * A read picked for a stale entry is held in the AR register for one cycle, with ``ARVALID`` low, while its line (read
   from the AR line RAM) is compared. It is sent in the next cycle, or dropped when a writeback of the line is found. The
@@ -543,17 +543,17 @@ line of a stale entry is compared when its memory read or FILL is offered:
   is compared. The offer is withdrawn when a writeback of the line is found.
 
 A check clears the stale flag. The compare serves one check a cycle, the read first, and only in cycles whose decision
-does not allocate an entry. An entry that saw no announcement since its allocation keeps exact hazard bits, so its read
-leaves in the cycle after the pick as before. A stale entry's read leaves a cycle later, and its FILL is offered a cycle
-later.
+does not allocate an entry. An entry that saw no writeback allocation since its own keeps exact hazard bits, so its read
+leaves in the cycle after the pick. A stale entry's read leaves a cycle later, and its FILL is offered a cycle later.
 
-A decision that allocates a writeback entry (a FILL or WALK that evicts a dirty victim, or a dirty FILL_BYPASS) makes
-every live entry stale at its own edge, a cycle before ``wb_set`` announces the line. A read picked or a FILL offered
-in the announcement's cycle is then checked in a cycle that sees the new line, so reads and FILL offers go on in that
-cycle and the next. The flag is taken from the early decision, because only FILL and WALK ops write lines back and
+The decision that allocates a writeback entry (a FILL or WALK that evicts a dirty victim, or a dirty FILL_BYPASS) makes
+the live entries stale at its own edge, a cycle before ``wb_set`` announces the line. A read picked or a FILL offered in
+the announcement's cycle is then checked in a cycle that sees the new line, so reads and FILL offers are not held back
+around an allocation. The flag is taken from the early decision, because only FILL and WALK ops write lines back and
 their kinds do not depend on the view. A check made in the decision's cycle cannot see the new line, so the flag is
-set after that check clears it. The scheme relies on ``wb_set`` arriving exactly one cycle after the decision, which
-the bound checker assumes (``m_wb_set_announced``) and the file asserts.
+set after that check clears it. An announcement also makes the live entries stale. The scheme relies on ``wb_set``
+arriving exactly one cycle after the decision, which the bound checker assumes (``m_wb_set_announced``) and the file
+asserts.
 
 FILL retry
 ~~~~~~~~~~
@@ -909,6 +909,7 @@ cht_tag_arb   a_fill_progress,       a FILL, REPLAY or NEW op that is ready issu
               a_new_progress
 cht_tag_arb   a_walk_progress        a WALK that is ready issues within WALK_STARVE_SLOTS + 1 consecutive ready
                                      cycles
+MSHR wrapper  a_dq_depth             the arbiter and target service never book the command queue past its depth
 ============= ====================== ============================================================================
 
 The MSHR checker follows requests by their decisions and pushes alone. It keeps a copy of every entry's requests in
@@ -950,6 +951,10 @@ any hit, way or victim can occur at any decision. The following are assumed, eac
 * The writeback buffer behaves as its own checker proves.
 * A writeback entry is allocated exactly one cycle after the decision that evicts a dirty line, as the command queue
   allocates it (``m_wb_set_announced``).
+* The command queue drains at most one command a cycle and only when it holds one. The wrapper keeps its count from
+  the arbiter's issue register and the file's commands, gives both the same free count, and asserts that the queue is
+  never booked past ``DQ_DEPTH`` (``a_dq_depth``).
+* Any FILL may be decided FILL_RETRY. The real arbiter then issues the retried FILL only behind an empty slot.
 
 The writeback buffer proof assumes four lines for the same reason, a free entry at every allocation (the reservation
 protocol), line data written once and in allocation order (the command queue executes in decision order), and a B
@@ -970,12 +975,12 @@ unbounded.
 =================== ======================================= ============ =========== ====== ========
 Run                 Properties                              Engine       Depth       Result Time (s)
 =================== ======================================= ============ =========== ====== ========
-cht_mshr.lines      a_unique_line                           smtbmc yices BMC, 12     pass   31
-cht_mshr.targets    a_alloc_empty to a_mshr_push_order      smtbmc yices BMC, 11     pass   46
-cht_mshr.hazards    a_read_after_writeback,                 smtbmc yices BMC, 11     pass   27
+cht_mshr.lines      a_unique_line                           abc bmc3     BMC, 18     pass   671
+cht_mshr.targets    a_alloc_empty to a_mshr_push_order,     abc bmc3     BMC, 15     pass   2202
+                    a_dq_depth and the file's assertions
+cht_mshr.hazards    a_read_after_writeback,                 abc bmc3     BMC, 15     pass   532
                     a_fill_after_writeback
-cht_mshr.covers     c_merge, c_read, c_serve_read,          smtbmc yices cover, 12   pass   37
-                    c_fill_during_writeback
+cht_mshr.covers     the nine covers below                   smtbmc yices cover, 18   pass   698
 cht_dp_wb_buf       all five                                abc bmc3     BMC, 13     pass   47
 cht_up_admit        all four                                abc pdr      unbounded   pass   8
 cht_mshr_pick       both, COUNT 4                           abc pdr      unbounded   pass   5
@@ -987,17 +992,34 @@ cht_up_order.covers c_join, c_partition_full, c_reuse       smtbmc yices cover, 
 m20                 equivalence of ``cht_dp_cmdq``          eqy, sat     --          pass   84
 =================== ======================================= ============ =========== ====== ========
 
-The whole target took about 2 minutes with the order table run at depth 8 (14 seconds). That run was then deepened to
+Before the MSHR runs were deepened, the whole target took about 2 minutes with the order table run at depth 8 (14
+seconds). That run was then deepened to
 12 and run alone. The MSHR proof sees the compare stage's hits as free inputs rather than computing them
-from free tag rows, which made each run faster than before at the same depth. Because the pipeline is one stage
-longer, the same depth holds one decision fewer. The cover run shows that the bounded MSHR runs reach a merge by cycle
-7, an AR by cycle 8, a FILL issued while a writeback is outstanding by cycle 10 and a read served from the file by
-cycle 11. The service is picked a cycle ahead and leaves the file a cycle after it, and a writeback must now be
-announced by a decision, so the targets and hazards runs are one cycle deeper and the cover run two cycles deeper than
-before. The MSHR runs were timed on a heavily loaded machine, lines with ``JOBS=2`` alongside the cover run, the cover run
-alone, and targets and hazards together with ``JOBS=2``. The MSHR runs
-do not reach a FILL decision, a WAIT replay or the reuse of an entry, which take more cycles from reset than the
-depths above. The same properties are checked over those sequences at full size in every top-level test. For the
+from free tag rows.
+
+The MSHR cover run gives the cycle from reset at which each sequence is first reached, so a bounded run of depth N
+checks every sequence whose cycle is below N:
+
+=========================== ===== ==============================================================
+Cover                       Cycle Sequence
+=========================== ===== ==============================================================
+c_merge                     7     a request merges into a line entry
+c_read                      8     an AR is accepted
+c_fill_during_writeback     11    a FILL issues while a writeback is outstanding
+c_serve_read                11    a read target is served from the file
+c_release                   12    an entry's token is released
+c_fill                      14    a FILL is decided
+c_fill_retry                16    a retried FILL issues again
+c_reuse_same_line           17    a released entry is allocated again for its first line
+c_reuse_other_line          17    a released entry is allocated again for another line
+=========================== ===== ==============================================================
+
+The unique-line run (depth 18) therefore covers the release and reuse of entries for either line. The targets and
+hazards runs (depth 15) reach the release of an entry and a FILL decision but neither a retried FILL nor the reuse of
+an entry. With abc bmc3 each cycle beyond 12 took two to five times as long as the one before (the targets run spent
+20 of its 37 minutes on cycle 14), so depth 18 for these two runs was out of reach, and induction was not tried. The
+same properties are checked over the longer sequences at full size in every top-level test. The MSHR runs were timed
+on a heavily loaded machine with ``JOBS=2``. For the
 writeback buffer, abc pdr did not converge within two minutes and k-induction to depth 12 did not close without
 further invariants, so it is bounded too. The order table is bounded as well. Its abc pdr run did not converge within
 300 seconds. K-induction to depth 8 closed in about 3 minutes before a_join_owner allowed a join into an entry emptied
