@@ -9,7 +9,10 @@ export SDC_FILE = $(CHT_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL ?= 1
+# Each unit is kept as one module and flattened inside, as the unit layouts synthesize it, so
+# that the per-unit cell counts of both flows agree.
+export SYNTH_HIERARCHICAL ?= 0
+export SYNTH_KEEP_MODULES ?= cht_up_port cht_tag_pipe cht_mshr cht_data_path cht_salt_mgr cht_apb_regs
 export ADDER_MAP_FILE :=
 
 CHT_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
