@@ -12,7 +12,9 @@ export SYNTH_ARGS = -noabc
 # Each unit is kept as one module and flattened inside, as the unit layouts synthesize it, so
 # that the per-unit cell counts of both flows agree.
 export SYNTH_HIERARCHICAL ?= 0
-export SYNTH_KEEP_MODULES ?= cht_up_port cht_tag_pipe cht_mshr cht_data_path cht_salt_mgr cht_apb_regs
+# slang names each module instance by its path
+export SYNTH_KEEP_MODULES ?= cht_up_port$$cht_llc.u_up cht_tag_pipe$$cht_llc.u_tag cht_mshr$$cht_llc.u_mshr \
+  cht_data_path$$cht_llc.u_dp cht_salt_mgr$$cht_llc.u_salt cht_apb_regs$$cht_llc.u_regs
 export ADDER_MAP_FILE :=
 
 CHT_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
