@@ -158,6 +158,47 @@ reviewed before design in the same way.
      - Already handled by construction: hits, errors, fill-buffer serves and held pushes are all commands of the one in-order data path queue, and each pushes its response at the same stage, so responses take their queue places in decision order.
      - ``push_order``, ``hit_error_fill_serve_order``
 
+Review of the timing revision
+-----------------------------
+
+The changes for timing closure and miss throughput (FILL retry, registered admission grant, registered MSHR tickets,
+shared command-slot and response-space rules) were reviewed before design in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 28 28 20
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - TR-1
+     - hang
+     - With one command-queue slot free, the arbiter issues a NEW hit, which has never counted MSHR commands, and target service picks a due target in the same cycle. Two reservations stand against one slot, one command finds no queue entry, its ticket never commits and its ID hangs.
+     - Both reservers count every reservation in flight on either side from registers (the arbiter's issue register, the service pick register and the MSHR command register). The arbiter issues only while two slots remain and service may take the last. The command queue asserts that its free count never leaves 0 to 8.
+     - ``tr1_slot_reservation``, the free-count assertions of the command queue in every test, cover point ``c_tr1_new_hit_and_target_take_last_slots``, ``unit/mshr`` (queue model)
+   * - TR-2
+     - data corruption or hang
+     - A FILL held in place at compare behind a same-row FILL leaves the op behind it reading the banks before the first FILL's write lands, with no bypass at that distance, so a read misses the just-filled line. Retrying instead, with no bound, can starve a FILL behind a hit stream to one of its candidate rows.
+     - A FILL is never held. One whose candidate rows the op at the decide stage may write is decided FILL_RETRY, returns its writeback entry and command slot, keeps the choice LFSR, and is offered again with a flag. A flagged FILL issues only into a slot behind an empty one, so its second pass allocates.
+     - ``tr2_fill_row_read_behind``, ``tr2_fill_hit_stream``, ``fill_same_set_back_to_back``, ``unit/tag`` (back-to-back FILLs to one row, FILL behind a hit stream), pipeline model (retry properties and the held-in-place variants)
+   * - TR-3
+     - requirement missed (read-hit latency)
+     - With admission a cycle longer, a lone hit that starts in the upper half of its line (ARLEN 0 with ARADDR[5] set, or a WRAP from the upper half) misses the direct path from the collection register, which took only lower-half starts, and leaves at cycle 10.
+     - The direct path takes either half, selected by a register loaded from the decision's address bit 5.
+     - ``perf_latency`` (upper-half single beats and WRAP bursts) at every build
+   * - TR-4
+     - requirement missed (miss throughput)
+     - A miss takes three issue slots, so the pipeline completes at most a line every three cycles, and a target of 90% of the downstream R channel cannot be met. With random memory latency and default quotas the target cannot be measured as written.
+     - The target is 90% of the lower of MSHRS lines per unloaded miss latency and one line every three cycles, measured with a fixed memory latency and quotas that let four requesters use every entry.
+     - ``perf_miss`` at every build
+   * - TR-5
+     - requirement missed (480 MHz)
+     - The decision's commit runs from the MSHR view registers through the decide stage, out on the decision port and back into a compare in every MSHR entry, crossing two unit boundaries.
+     - The MSHR file and the data path form the decision themselves from the tag pipeline's registered early decision and outcome class and the view (``cht_pkg::dec_final``). The MSHR file registers the served ticket with its pick and keeps each entry's next ticket and its successor.
+     - ``make synth`` (flat timing of the whole slice), ``make unit-check`` of ``cht_tag_pipe`` and ``cht_mshr``
+
 Protocol models
 ---------------
 
