@@ -60,6 +60,23 @@ struct FillWatch : Observer {
   void on_dn_read_done(uint8_t, uint64_t line, const Line&, uint8_t) override { done[line] = h.cycle(); }
 };
 
+// memory read of one line, from its AR to its last R beat
+struct MissWatch : Observer {
+  Harness& h;
+  uint64_t line = 0, ar_cycle = 0, fill_cycle = 0;
+  explicit MissWatch(Harness& harness) : h(harness) { h.add_observer(this); }
+  void start(uint64_t watched) {
+    line = watched;
+    ar_cycle = fill_cycle = 0;
+  }
+  void on_dn_ar(uint8_t, uint64_t addr, uint8_t, uint8_t, uint8_t) override {
+    if (line_of(addr) == line) ar_cycle = h.cycle();
+  }
+  void on_dn_read_done(uint8_t, uint64_t done, const Line&, uint8_t) override {
+    if (done == line) fill_cycle = h.cycle();
+  }
+};
+
 uint64_t fresh_line(Harness& h, std::set<uint64_t>& used) {
   for (;;) {
     uint64_t line = h.rand_range(1, (uint64_t{1} << 42) - 1);
@@ -382,6 +399,167 @@ CHT_TEST(tr2_fill_hit_stream) {
     note = fmt("%d FILLs beside a hit stream issuing in %.2f of the cycles, worst %d cycles after the first beat, "
                "bound %d",
                measured, stream_rate, worst, FILL_BOUND);
+    return b.finish();
+  });
+}
+
+// a miss with many readers fills while partial writes of one cached line from two domains hold the
+// command queue's head and a third domain's misses issue between them, at swept fill times
+CHT_TEST(tr1_last_slot) {
+  return verdict("tr1_last_slot", [&](std::string& note) {
+    Bench b(ctx, hang_watchdog());
+    Harness& h = b.h;
+    assert_mode(h);
+    const int domains = h.cfg.domains;
+    auto rq = requesters(h, 4, 16);
+    Requester& readers = *rq[0];
+    Requester& misser = *rq[3];
+    Requester* writers[2] = {rq[1], rq[2]};
+    Responses responses(h, rq);
+    b.start();
+
+    // quotas: the domain of the misses takes what the readers and writers leave
+    std::vector<std::pair<int, uint32_t>> quotas;
+    int given = 0;
+    for (int d = domains - 1; d >= 0; d--) {
+      if (d == 3) continue;
+      const int q = d >= 4 ? 2 : d == 0 ? 4 : 3;
+      quotas.push_back({d, uint32_t(q)});
+      given += q;
+    }
+    quotas.push_back({3, uint32_t(h.cfg.mshrs - given)});
+    for (auto& q : quotas)
+      if (h.apb_write(reg::dom(q.first, reg::MSHR_QUOTA), q.second))
+        h.fail(fmt("MSHR_QUOTA[%d] write of %u refused", q.first, q.second));
+
+    // the miss's readers come from domain 0, the domains above 3 and the writing domains' read side
+    std::vector<uint8_t> reader_domains = {0};
+    for (int d = 4; d < domains; d++) reader_domains.push_back(uint8_t(d));
+    if (reader_domains.size() < 3) reader_domains.insert(reader_domains.end(), {1, 2});
+
+    std::set<uint64_t> used;
+    std::vector<uint64_t> warm;
+    warm_and_scan(b, readers, 0, used, warm, 8);
+    uint64_t requests = warm.size();
+
+    // memory read of the missed line, and issues of the written line
+    MissWatch watch(h);
+    uint64_t written = 0;
+    std::vector<uint64_t> issues_of_written;
+    h.on_issue([&](const IssueEvent& e, const Txn*) {
+      if (e.is_write && e.line == written) issues_of_written.push_back(e.cycle);
+    });
+
+    const int rounds = scaled(ctx, 160);
+    int round = 0, overlapped = 0, cached_rounds = 0;
+    uint64_t writes = 0, misses = 0, reads_of_missed = 0;
+    for (; round < rounds; round++) {
+      // a cached line to write, moved on when a miss evicted it
+      int bank, set, way;
+      written = 0;
+      for (size_t k = 0; k < warm.size() && !written; k++) {
+        const uint64_t line = warm[(size_t(round) + k) % warm.size()];
+        if (b.m.locate(line, bank, set, way)) written = line;
+      }
+      if (written)
+        cached_rounds++;
+      else
+        written = warm[size_t(round) % warm.size()];
+
+      // a read miss with readers of several IDs and domains, more than the entry's targets
+      const uint64_t missed = fresh_line(h, used);
+      watch.start(missed);
+      issues_of_written.clear();
+      const int latency = 40 + int(h.rand_range(0, 100));
+      h.dram.set_read_latency(missed, latency);
+      h.dram.knobs.read_lat_min = 16 + (round % 7) * 4;
+      h.dram.knobs.read_lat_max = h.dram.knobs.read_lat_min + 24;
+      h.dram.knobs.write_lat_min = h.dram.knobs.write_lat_max = 20;
+      const int readers_count = 4 + round % 5;
+      for (int k = 0; k < readers_count; k++) {
+        const uint8_t domain = reader_domains[size_t(k) % reader_domains.size()];
+        const uint8_t id = uint8_t(k);
+        if (k == 0 || h.rand_range(0, 1))
+          readers.read_line(missed, id, domain);
+        else
+          readers.issue_read((missed << 6) + 32 * h.rand_range(0, 1), id, domain, 0, 5);
+      }
+      reads_of_missed += uint64_t(readers_count);
+      requests += uint64_t(readers_count);
+      if (!h.run_until([&] { return watch.ar_cycle != 0; }, 2000)) {
+        h.fail(fmt("round %d: no memory read of line %011llx", round, (unsigned long long)missed));
+        break;
+      }
+
+      // partial writes of the cached line from two domains, back to back, from a swept offset
+      // around the fill's first beat, with the third domain's misses spread between them
+      const uint64_t release = watch.ar_cycle + uint64_t(latency);
+      const int offset = -40 + int((uint64_t(round) * 11 + h.rand_range(0, 3)) % 53);
+      const uint64_t start = uint64_t(int64_t(release) + offset);
+      if (h.cycle() < start) h.tick(int(start - h.cycle()));
+      const int write_count = 8 + int(h.rand_range(0, 24));
+      const int miss_count = 4 + int(h.rand_range(0, 8));
+      const int miss_gap = 1 + int(h.rand_range(0, 4));
+      int sent_misses = 0;
+      for (int k = 0; k < write_count; k++) {
+        Requester& w = *writers[k % 2];
+        const uint8_t domain = w.domain();
+        w.issue_write((written << 6) + 32 * h.rand_range(0, 1), uint8_t(w.id_lo() + (k / 2) % 4), domain,
+                      {b.random_beat()}, {partial_strobe(h)}, 0, 5);
+      }
+      writes += uint64_t(write_count);
+      requests += uint64_t(write_count);
+      for (int cycle = 0; sent_misses < miss_count; cycle++) {
+        if (cycle % miss_gap == 0) {
+          misser.issue_read((fresh_line(h, used) << 6) + 32 * h.rand_range(0, 1),
+                            uint8_t(misser.id_lo() + sent_misses % 4), misser.domain(), 0, 5);
+          sent_misses++;
+        }
+        h.tick();
+      }
+      misses += uint64_t(miss_count);
+      requests += uint64_t(miss_count);
+
+      if (!h.run_until([&] { return all_idle(rq); }, 20000)) {
+        h.fail(fmt("round %d (fill %d cycles after its read, writes %d cycles from the fill, %d writes, %d "
+                   "misses): requests still outstanding 20000 cycles later",
+                   round, latency, offset, write_count, miss_count));
+        break;
+      }
+
+      // writes of the line issued while the missed line's targets were served
+      if (!watch.fill_cycle) {
+        h.fail(fmt("round %d: the fill of line %011llx did not complete", round, (unsigned long long)missed));
+        break;
+      }
+      for (uint64_t c : issues_of_written)
+        if (c >= watch.fill_cycle && c <= watch.fill_cycle + 24) {
+          overlapped++;
+          break;
+        }
+
+      // the merged bytes, read back once the round is quiet
+      readers.read_line(written, 15, 0);
+      requests++;
+      if (!h.run_until([&] { return all_idle(rq); }, 2000)) {
+        h.fail(fmt("round %d: read of line %011llx after the writes did not complete", round,
+                   (unsigned long long)written));
+        break;
+      }
+    }
+    h.drain();
+    if (responses.seen != requests)
+      h.fail(fmt("%llu responses for %llu requests", (unsigned long long)responses.seen,
+                 (unsigned long long)requests));
+    if (cached_rounds < round / 2)
+      h.fail(fmt("the written line was cached in only %d of %d rounds", cached_rounds, round));
+    printf("tr1_last_slot rounds=%d cached=%d overlapped=%d writes=%llu misses=%llu reads_of_missed=%llu\n", round,
+           cached_rounds, overlapped, (unsigned long long)writes, (unsigned long long)misses,
+           (unsigned long long)reads_of_missed);
+    note = fmt("%d rounds, %d with writes of the cached line issued within 24 cycles of the fill, %llu partial "
+               "writes, %llu misses, %llu reads of the missed lines, %llu reads checked",
+               round, overlapped, (unsigned long long)writes, (unsigned long long)misses,
+               (unsigned long long)reads_of_missed, (unsigned long long)b.m.reads_checked());
     return b.finish();
   });
 }
