@@ -128,10 +128,15 @@ Point                                        Condition                          
 because the count then stays at three or more when a target command arrives. Target service that may take the last slot
 makes it reachable. A NEW op and a target command that arrive in the same cycle still leave one slot, because the
 arbiter keeps two after every reservation in flight, so the point takes the last slot in the cycle after the issue. The
-arbiter's grant and the service pick must then be made in the same cycle, which needs two slots returned at once. A test
-reaches it with three domains and a miss with eight merged read targets: while the miss's fill data arrives, two domains
-send partial writes that all hit one cached line, so that each read-merge-write holds the next at the queue head, and a
-third domain sends reads of lines that are not cached, whose decisions need no command.
+arbiter's grant and the service pick must then be made in the same cycle, which needs two slots returned at once.
+
+``tr1_last_slot`` drives this in 160 rounds (48 at the other builds). In each round a read miss has four to eight readers
+of several IDs and domains, so that up to four wait behind its targets, and the memory model returns its fill data at a
+chosen cycle. Around that cycle two domains send single-beat partial writes that all hit one cached line, so that each
+read-merge-write holds the next at the queue head, and a third domain sends reads of lines that are not cached, whose
+decisions need no command. The start of the writes is swept from 40 cycles before the fill data to 12 cycles after it.
+The reference model checks every response, the cached line is read back after each round, and a round fails when its
+requests are still outstanding 20,000 cycles after the last one was queued.
 
 Protocol monitor
 ----------------
