@@ -118,7 +118,7 @@ Point                                        Condition                          
                                              holds a NEW or REPLAY op to its line, so the request  ``race_evict``, ``random``,
                                              is withheld                                           ``random_hot``, ``random_stress``
                                                                                                    and 15 others
-``c_tr1_new_hit_and_target_take_last_slots`` a target command takes the last free command slot in  none
+``c_tr1_new_hit_and_target_take_last_slots`` a target command takes the last free command slot in  ``tr1_last_slot``
                                              the cycle after a NEW op issued, while a
                                              read-merge-write is at the queue head, and the NEW op
                                              is decided HIT or HIT_HOLD
