@@ -177,7 +177,7 @@ shared command-slot and response-space rules) were reviewed before design in the
      - hang
      - With one command-queue slot free, the arbiter issues a NEW hit, which has never counted MSHR commands, and target service picks a due target in the same cycle. Two reservations stand against one slot, one command finds no queue entry, its ticket never commits and its ID hangs.
      - Both reservers count every reservation in flight on either side from registers (the arbiter's issue register, the service pick register and the MSHR command register). The arbiter issues only while two slots remain and service may take the last. The command queue asserts that its free count never leaves 0 to 8.
-     - ``tr1_slot_reservation``, the free-count assertions of the command queue in every test, cover point ``c_tr1_new_hit_and_target_take_last_slots``, ``unit/mshr`` (queue model)
+     - ``tr1_slot_reservation``, ``tr1_last_slot``, the free-count assertions of the command queue in every test, cover point ``c_tr1_new_hit_and_target_take_last_slots``, ``unit/mshr`` (queue model)
    * - TR-2
      - data corruption or hang
      - A FILL held in place at compare behind a same-row FILL leaves the op behind it reading the banks before the first FILL's write lands, with no bypass at that distance, so a read misses the just-filled line. Retrying instead, with no bound, can starve a FILL behind a hit stream to one of its candidate rows.

@@ -124,11 +124,10 @@ Point                                        Condition                          
                                              is decided HIT or HIT_HOLD
 ============================================ ===================================================== ====================================
 
-``c_tr1_new_hit_and_target_take_last_slots`` cannot be reached while target service waits for five free command slots,
-because the count then stays at three or more when a target command arrives. Target service that may take the last slot
-makes it reachable. A NEW op and a target command that arrive in the same cycle still leave one slot, because the
-arbiter keeps two after every reservation in flight, so the point takes the last slot in the cycle after the issue. The
-arbiter's grant and the service pick must then be made in the same cycle, which needs two slots returned at once.
+A NEW op and a target command that arrive in the same cycle still leave one slot, because the arbiter keeps two after
+every reservation in flight, so ``c_tr1_new_hit_and_target_take_last_slots`` takes the last slot in the cycle after the
+issue. The arbiter's grant and the service pick must then be made in the same cycle, which needs two slots returned at
+once.
 
 ``tr1_last_slot`` drives this in 160 rounds (48 at the other builds). In each round a read miss has four to eight readers
 of several IDs and domains, so that up to four wait behind its targets, and the memory model returns its fill data at a
