@@ -463,5 +463,10 @@ module cht_mshr_formal
   cover property (@(posedge i_clk) i_rst_n && mcmd_valid && !mcmd.req.is_write);
   c_fill_during_writeback :
   cover property (@(posedge i_clk) i_rst_n && fill_issue && (i_wb_line_valid != '0));
+  c_wait :
+  cover property (@(posedge i_clk) i_rst_n && dec_nxt.valid && (dec_nxt.kind == DEC_WAIT));
+  c_wait_on_wait :
+  cover property (@(posedge i_clk) i_rst_n && dec_nxt.valid && (dec_nxt.kind == DEC_WAIT) &&
+                  dec_nxt.wait_on_wait);
 
 endmodule

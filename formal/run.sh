@@ -5,7 +5,7 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$root/build/formal
 jobs=${JOBS:-$(nproc)}
-names=${*:-cht_mshr.lines m20 cht_mshr.hazards cht_dp_wb_buf cht_mshr.targets cht_mshr.covers cht_up_admit cht_mshr_pick cht_up_order.checks cht_up_order.covers cht_tag_arb.prove cht_tag_arb.covers}
+names=${*:-cht_mshr.targets cht_mshr.hazards m20 cht_mshr.wide_targets cht_dp_wb_buf cht_mshr.lines cht_mshr.covers cht_mshr.wide_lines cht_mshr.wide_hazards cht_mshr.wide_covers cht_up_admit cht_mshr_pick cht_up_order.checks cht_up_order.covers cht_tag_arb.prove cht_tag_arb.covers}
 export TMPDIR=/tmp
 
 # gold and gate copies of the file that M20 changes, the gate with the row's new text
