@@ -993,7 +993,7 @@ Formal
 ------
 
 The properties that simulation misses most easily are proved with SymbiYosys at a small build (R 2, 2 ways, 4 MSHRs,
-2 domains, ``CHT_CAPACITY_KIB`` 1, so 4 sets a bank). Each unit has one checker module in ``dv/sva`` that is bound to the
+2 domains, ``CHT_CAPACITY_KIB`` 1, so 4 sets a bank). The deep MSHR runs use 2 MSHRs. Each unit has one checker module in ``dv/sva`` that is bound to the
 unit. Its assert properties are the unit's guarantees, and its assume properties state what the neighbouring units
 guarantee to it. The same checkers are compiled into the top-level testbench, where Verilator checks the assumptions as
 assertions too, so every assumption made for a proof is also checked at full size in every top-level test. A wrapper in
@@ -1089,6 +1089,14 @@ any hit, way or victim can occur at any decision. The following are assumed, eac
   never booked past ``DQ_DEPTH`` (``a_dq_depth``).
 * Any FILL may be decided FILL_RETRY. The real arbiter then issues the retried FILL only behind an empty slot.
 
+The MSHR properties are checked in two builds of the file. The deep runs (``lines``, ``targets``, ``hazards`` and
+``covers``) use 2 MSHRs and depth 18, which reaches every cover below up to the reuse of an entry at cycle 17. The wide
+runs use 4 MSHRs and depth 13, which reaches the release of an entry and a request that waits behind another waiting
+request. Such a chain needs an entry for the line's old request and one for each waiting request. The deep cover run
+does not reach it within depth 18 and leaves ``c_wait_on_wait`` out. No assumption differs between the two builds. The
+memory may already answer a read in the cycle after its AR, so the cycle of the reuse is set by the pipeline and the
+file, not by the environment.
+
 The writeback buffer proof assumes four lines for the same reason, a free entry at every allocation (the reservation
 protocol), line data written once and in allocation order (the command queue executes in decision order), and a B
 response only after a write's data. The order table proof drives admission as the port does, a cycle after the
@@ -1103,35 +1111,48 @@ Results
 
 The proofs are listed with the engine, the depth and the result of ``make formal`` with ``JOBS=2`` on a shared
 machine. A bounded run (BMC) checks every cycle from reset up to the depth given. The admission and picker proofs are
-unbounded.
+unbounded. The MSHR runs are given with their processor time as well, which is what they cost a machine with fewer
+cores.
 
-=================== ======================================= ============ =========== ====== ========
-Run                 Properties                              Engine       Depth       Result Time (s)
-=================== ======================================= ============ =========== ====== ========
-cht_mshr.lines      a_unique_line                           abc bmc3     BMC, 18     pass   671
-cht_mshr.targets    a_alloc_empty to a_mshr_push_order,     abc bmc3     BMC, 15     pass   2202
-                    a_dq_depth and the file's assertions
-cht_mshr.hazards    a_read_after_writeback,                 abc bmc3     BMC, 15     pass   532
-                    a_fill_after_writeback
-cht_mshr.covers     the nine covers below                   smtbmc yices cover, 18   pass   698
-cht_dp_wb_buf       all five                                abc bmc3     BMC, 13     pass   47
-cht_up_admit        all four                                abc pdr      unbounded   pass   8
-cht_mshr_pick       both, COUNT 4                           abc pdr      unbounded   pass   5
-cht_tag_arb.prove   the four progress properties            abc pdr      unbounded   pass   1
-cht_tag_arb.covers  c_fill_passed, c_new_passed,            smtbmc yices cover, 24   pass   3
-                    c_walk_passed
-cht_up_order.checks all eight                               abc bmc3     BMC, 12     pass   141
-cht_up_order.covers c_join, c_partition_full, c_reuse       smtbmc yices cover, 12   pass   2
-m20                 equivalence of ``cht_dp_cmdq``          eqy, sat     --          pass   84
-=================== ======================================= ============ =========== ====== ========
+===================== ===================================== ============ =========== ====== ======== ========
+Run                   Properties                            Engine       Depth       Result Time (s) CPU (s)
+===================== ===================================== ============ =========== ====== ======== ========
+cht_mshr.lines        a_unique_line, 2 MSHRs                abc bmc3     BMC, 18     pass   19       17
+cht_mshr.targets      a_alloc_empty to a_mshr_push_order,   abc bmc3     BMC, 18     pass   902      532
+                      a_dq_depth and the file's
+                      assertions, 2 MSHRs
+cht_mshr.hazards      a_read_after_writeback,               abc bmc3     BMC, 18     pass   806      474
+                      a_fill_after_writeback, 2 MSHRs
+cht_mshr.covers       ten covers, 2 MSHRs                   smtbmc yices cover, 18   pass   85       77
+cht_mshr.wide_lines   as ``lines``, 4 MSHRs                 abc bmc3     BMC, 13     pass   20       15
+cht_mshr.wide_targets as ``targets``, 4 MSHRs               abc bmc3     BMC, 13     pass   180      128
+cht_mshr.wide_hazards as ``hazards``, 4 MSHRs               abc bmc3     BMC, 13     pass   34       31
+cht_mshr.wide_covers  seven covers, 4 MSHRs                 smtbmc yices cover, 13   pass   50       46
+cht_dp_wb_buf         all five                              abc bmc3     BMC, 13     pass   67
+cht_up_admit          all four                              abc pdr      unbounded   pass   21
+cht_mshr_pick         both, COUNT 4                         abc pdr      unbounded   pass   1
+cht_tag_arb.prove     the four progress properties          abc pdr      unbounded   pass   2
+cht_tag_arb.covers    c_fill_passed, c_new_passed,          smtbmc yices cover, 24   pass   4
+                      c_walk_passed
+cht_up_order.checks   all eight                             abc bmc3     BMC, 12     pass   118
+cht_up_order.covers   c_join, c_partition_full, c_reuse     smtbmc yices cover, 12   pass   3
+m20                   equivalence of ``cht_dp_cmdq``        eqy, sat     --          fail   1
+===================== ===================================== ============ =========== ====== ======== ========
+
+``make formal`` with ``JOBS=2`` took 1,211 s on a machine loaded with about twice as many jobs as it has cores, and
+its runs used 1,523 s of processor time, 1,320 s of it in the MSHR runs. The four MSHR runs it replaces (4 MSHRs, depths
+18, 15, 15 and 18) took 4,103 s on such a machine. M20 failed at once, because its row in ``dv/mutants/mutants.tsv``
+names line 491 of ``cht_dp_cmdq.sv`` while the merge loop now starts at line 560, so its equivalence was not checked in
+that run.
 
 Before the MSHR runs were deepened, the whole target took about 2 minutes with the order table run at depth 8 (14
 seconds). That run was then deepened to
 12 and run alone. The MSHR proof sees the compare stage's hits as free inputs rather than computing them
 from free tag rows.
 
-The MSHR cover run gives the cycle from reset at which each sequence is first reached, so a bounded run of depth N
-checks every sequence whose cycle is below N:
+The MSHR cover runs give the cycle from reset at which each sequence is first reached, so a bounded run of depth N
+checks every sequence whose cycle is below N. Both builds reach each cover at the same cycle, and the wide run
+leaves out the covers beyond its depth:
 
 =========================== ===== ==============================================================
 Cover                       Cycle Sequence
@@ -1140,19 +1161,24 @@ c_merge                     7     a request merges into a line entry
 c_read                      8     an AR is accepted
 c_fill_during_writeback     11    a FILL issues while a writeback is outstanding
 c_serve_read                11    a read target is served from the file
+c_wait                      11    a request waits for an entry of its line
 c_release                   12    an entry's token is released
+c_wait_on_wait              12    a request waits behind another waiting request (wide run only)
 c_fill                      14    a FILL is decided
 c_fill_retry                16    a retried FILL issues again
 c_reuse_same_line           17    a released entry is allocated again for its first line
 c_reuse_other_line          17    a released entry is allocated again for another line
 =========================== ===== ==============================================================
 
-The unique-line run (depth 18) therefore covers the release and reuse of entries for either line. The targets and
-hazards runs (depth 15) reach the release of an entry and a FILL decision but neither a retried FILL nor the reuse of
-an entry. With abc bmc3 each cycle beyond 12 took two to five times as long as the one before (the targets run spent
-20 of its 37 minutes on cycle 14), so depth 18 for these two runs was out of reach, and induction was not tried. The
-same properties are checked over the longer sequences at full size in every top-level test. The MSHR runs were timed
-on a heavily loaded machine with ``JOBS=2``. For the
+Every deep run (depth 18) therefore checks its properties through the release of an entry, a retried FILL and the
+reuse of an entry for either line. The wide runs (depth 13) reach the release of an entry and the wait chain, but not
+a FILL decision. With abc bmc3 each cycle beyond 12 takes two to four times as long as the one before, and 2 MSHRs
+make every cycle several times cheaper than 4, which is what brings depth 18 within reach. An unbounded proof was not
+found. abc pdr had not converged when it was stopped, after about two minutes at frame 10 for the unique lines with 4
+MSHRs and after two to four minutes at frames 4 to 6 for the hazards with 2 and 4 MSHRs. K-induction would need
+invariants that tie the checker's copy of every entry to the file's own state, and was not tried. The same properties
+are checked over longer sequences at full size in every top-level test. The MSHR runs were timed on a heavily loaded
+machine. For the
 writeback buffer, abc pdr did not converge within two minutes and k-induction to depth 12 did not close without
 further invariants, so it is bounded too. The order table is bounded as well. Its abc pdr run did not converge within
 300 seconds. K-induction to depth 8 closed in about 3 minutes before a_join_owner allowed a join into an entry emptied
