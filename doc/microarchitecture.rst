@@ -993,8 +993,8 @@ Formal
 ------
 
 The properties that simulation misses most easily are proved with SymbiYosys at a small build (R 2, 2 ways, 4 MSHRs,
-2 domains, ``CHT_CAPACITY_KIB`` 1, so 4 sets a bank). The deep MSHR runs use 2 MSHRs. Each unit has one checker module in ``dv/sva`` that is bound to the
-unit. Its assert properties are the unit's guarantees, and its assume properties state what the neighbouring units
+2 domains, ``CHT_CAPACITY_KIB`` 1, so 4 sets a bank). The deep MSHR runs use 2 MSHRs. Each unit has one checker module
+in ``dv/sva`` that is bound to the unit. Its assert properties are the unit's guarantees, and its assume properties state what the neighbouring units
 guarantee to it. The same checkers are compiled into the top-level testbench, where Verilator checks the assumptions as
 assertions too, so every assumption made for a proof is also checked at full size in every top-level test. A wrapper in
 ``formal`` drives the unit from free inputs for the proof. ``make formal`` runs ``formal/run.sh``, which runs the proofs
@@ -1172,8 +1172,8 @@ c_reuse_other_line          17    a released entry is allocated again for anothe
 
 Every deep run (depth 18) therefore checks its properties through the release of an entry, a retried FILL and the
 reuse of an entry for either line. The wide runs (depth 13) reach the release of an entry and the wait chain, but not
-a FILL decision. With abc bmc3 each cycle beyond 12 takes two to four times as long as the one before, and 2 MSHRs
-make every cycle several times cheaper than 4, which is what brings depth 18 within reach. An unbounded proof was not
+a FILL decision. With abc bmc3 each cycle beyond 12 takes about twice as long as the one before, and with 2 MSHRs
+cycle 12 costs about a tenth of what it costs with 4, which is what brings depth 18 within reach. An unbounded proof was not
 found. abc pdr had not converged when it was stopped, after about two minutes at frame 10 for the unique lines with 4
 MSHRs and after two to four minutes at frames 4 to 6 for the hazards with 2 and 4 MSHRs. K-induction would need
 invariants that tie the checker's copy of every entry to the file's own state, and was not tried. The same properties
