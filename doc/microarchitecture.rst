@@ -1091,11 +1091,11 @@ any hit, way or victim can occur at any decision. The following are assumed, eac
 
 The MSHR properties are checked in two builds of the file. The deep runs (``lines``, ``targets``, ``hazards`` and
 ``covers``) use 2 MSHRs and depth 18, which reaches every cover below up to the reuse of an entry at cycle 17. The wide
-runs use 4 MSHRs and depth 13, which reaches the release of an entry and a request that waits behind another waiting
-request. Such a chain needs an entry for the line's old request and one for each waiting request. The deep cover run
-does not reach it within depth 18 and leaves ``c_wait_on_wait`` out. No assumption differs between the two builds. The
-memory may already answer a read in the cycle after its AR, so the cycle of the reuse is set by the pipeline and the
-file, not by the environment.
+runs use 4 MSHRs and depth 13, which reaches an entry whose targets are all taken, the release of an entry and a request
+that waits behind another waiting request. Such a chain needs an entry for the line's old request and one for each
+waiting request. The deep cover run does not reach it within depth 18 and leaves ``c_wait_on_wait`` out. No assumption
+differs between the two builds. The memory may already answer a read in the cycle after its AR, so the cycle of the
+reuse is set by the pipeline and the file, not by the environment.
 
 The writeback buffer proof assumes four lines for the same reason, a free entry at every allocation (the reservation
 protocol), line data written once and in allocation order (the command queue executes in decision order), and a B
@@ -1123,11 +1123,11 @@ cht_mshr.targets      a_alloc_empty to a_mshr_push_order,   abc bmc3     BMC, 18
                       assertions, 2 MSHRs
 cht_mshr.hazards      a_read_after_writeback,               abc bmc3     BMC, 18     pass   806      474
                       a_fill_after_writeback, 2 MSHRs
-cht_mshr.covers       ten covers, 2 MSHRs                   smtbmc yices cover, 18   pass   85       77
+cht_mshr.covers       eleven covers, 2 MSHRs                smtbmc yices cover, 18   pass   101      94
 cht_mshr.wide_lines   as ``lines``, 4 MSHRs                 abc bmc3     BMC, 13     pass   20       15
 cht_mshr.wide_targets as ``targets``, 4 MSHRs               abc bmc3     BMC, 13     pass   180      128
 cht_mshr.wide_hazards as ``hazards``, 4 MSHRs               abc bmc3     BMC, 13     pass   34       31
-cht_mshr.wide_covers  seven covers, 4 MSHRs                 smtbmc yices cover, 13   pass   50       46
+cht_mshr.wide_covers  eight covers, 4 MSHRs                 smtbmc yices cover, 13   pass   54       54
 cht_dp_wb_buf         all five                              abc bmc3     BMC, 13     pass   67
 cht_up_admit          all four                              abc pdr      unbounded   pass   21
 cht_mshr_pick         both, COUNT 4                         abc pdr      unbounded   pass   1
@@ -1140,7 +1140,8 @@ m20                   equivalence of ``cht_dp_cmdq``        eqy, sat     --     
 ===================== ===================================== ============ =========== ====== ======== ========
 
 ``make formal`` with ``JOBS=2`` took 1,211 s on a machine loaded with about twice as many jobs as it has cores, and
-its runs used 1,523 s of processor time, 1,320 s of it in the MSHR runs. The four MSHR runs it replaces (4 MSHRs, depths
+its runs used 1,523 s of processor time, 1,320 s of it in the MSHR runs. The two MSHR cover runs were run again alone
+after ``c_merge_last`` was added, and their rows give that run. The four MSHR runs it replaces (4 MSHRs, depths
 18, 15, 15 and 18) took 4,103 s on such a machine. M20 failed at once, because its row in ``dv/mutants/mutants.tsv``
 names line 491 of ``cht_dp_cmdq.sv`` while the merge loop now starts at line 560, so its equivalence was not checked in
 that run.
@@ -1151,13 +1152,15 @@ seconds). That run was then deepened to
 from free tag rows.
 
 The MSHR cover runs give the cycle from reset at which each sequence is first reached, so a bounded run of depth N
-checks every sequence whose cycle is below N. Both builds reach each cover at the same cycle, and the wide run
-leaves out the covers beyond its depth:
+checks every sequence whose cycle is below N. Both builds reach each cover at the same cycle except
+``c_merge_last``, and the wide run leaves out the covers beyond its depth. Admission holds at most MSHRS requests
+between issue and decision, so with 2 MSHRs the merges that fill an entry come later:
 
 =========================== ===== ==============================================================
 Cover                       Cycle Sequence
 =========================== ===== ==============================================================
 c_merge                     7     a request merges into a line entry
+c_merge_last                9, 17 a merge takes the last target of its entry (4 and 2 MSHRs)
 c_read                      8     an AR is accepted
 c_fill_during_writeback     11    a FILL issues while a writeback is outstanding
 c_serve_read                11    a read target is served from the file

@@ -457,6 +457,9 @@ module cht_mshr_formal
                   (first_line_r[dec_nxt.entry] != dec_nxt.req.line));
   c_merge :
   cover property (@(posedge i_clk) i_rst_n && dec_nxt.valid && (dec_nxt.kind == DEC_MISS_MERGE));
+  c_merge_last :
+  cover property (@(posedge i_clk) i_rst_n && dec_nxt.valid && (dec_nxt.kind == DEC_MISS_MERGE) &&
+                  (dec_nxt.target == target_idx_t'(TARGETS - 1)));
   c_read :
   cover property (@(posedge i_clk) i_rst_n && arvalid && i_m_arready);
   c_serve_read :
