@@ -1177,17 +1177,18 @@ Every deep run (depth 18) therefore checks its properties through the release of
 of an entry for either line. The wide runs (depth 13) reach the release of an entry and the wait chain, but not a FILL
 decision. With abc bmc3 each cycle beyond 12 takes about twice as long as the one before, and with 2 MSHRs cycle 12
 costs about a tenth of what it costs with 4, which is what brings depth 18 within reach. An unbounded proof was not
-found. abc pdr had not converged when it was stopped, after about two minutes at frame 10 for the unique lines with 4
-MSHRs and after two to four minutes at frames 4 to 6 for the hazards with 2 and 4 MSHRs. K-induction would need
-invariants that tie the checker's copy of every entry to the file's own state, and was not tried. The same properties
-are checked over longer sequences at full size in every top-level test. The MSHR runs were timed on a heavily loaded
-machine. For the writeback buffer, abc pdr did not converge within two minutes and k-induction to depth 12 did not close
-without further invariants, so it is bounded too. The order table is bounded as well. Its abc pdr run did not converge
-within 300 seconds. K-induction to depth 8 closed in about 3 minutes before a_join_owner allowed a join into an entry
-emptied at the edge before it, and did not finish within 480 seconds after that. The order table covers reach a join by
-cycle 4, and a full partition and the reuse of a freed entry by cycle 6. The picker bound is exact: a requester can see
-COUNT - 1 other grants before its own. The serve and release pickers take an offer every cycle, so an entry that keeps
-requesting service or release is granted within MSHRS cycles.
+found. abc pdr had not converged when it was stopped. With 4 MSHRs it was at frame 10 for the unique lines after two
+minutes and at frame 6 for the hazards after four. With 2 MSHRs it was at frame 7 for the unique lines after four
+minutes and at frame 8 for the hazards when its 21-minute timeout ended it. K-induction would need invariants that tie
+the checker's copy of every entry to the file's own state, and was not tried. The same properties are checked over
+longer sequences at full size in every top-level test. The MSHR runs were timed on a heavily loaded machine. For the
+writeback buffer, abc pdr did not converge within two minutes and k-induction to depth 12 did not close without further
+invariants, so it is bounded too. The order table is bounded as well. Its abc pdr run did not converge within 300
+seconds. K-induction to depth 8 closed in about 3 minutes before a_join_owner allowed a join into an entry emptied at
+the edge before it, and did not finish within 480 seconds after that. The order table covers reach a join by cycle 4,
+and a full partition and the reuse of a freed entry by cycle 6. The picker bound is exact: a requester can see COUNT - 1
+other grants before its own. The serve and release pickers take an offer every cycle, so an entry that keeps requesting
+service or release is granted within MSHRS cycles.
 
 These properties were seen to fail on a fault planted in a copy of the RTL: a_read_after_writeback (hazard bits
 cleared at allocation), a_fill_after_writeback (a FILL request that ignores them), a_push_waiting (a merge written
