@@ -457,11 +457,19 @@ module cht_mshr_formal
                   (first_line_r[dec_nxt.entry] != dec_nxt.req.line));
   c_merge :
   cover property (@(posedge i_clk) i_rst_n && dec_nxt.valid && (dec_nxt.kind == DEC_MISS_MERGE));
+  c_merge_last :
+  cover property (@(posedge i_clk) i_rst_n && dec_nxt.valid && (dec_nxt.kind == DEC_MISS_MERGE) &&
+                  (dec_nxt.target == target_idx_t'(TARGETS - 1)));
   c_read :
   cover property (@(posedge i_clk) i_rst_n && arvalid && i_m_arready);
   c_serve_read :
   cover property (@(posedge i_clk) i_rst_n && mcmd_valid && !mcmd.req.is_write);
   c_fill_during_writeback :
   cover property (@(posedge i_clk) i_rst_n && fill_issue && (i_wb_line_valid != '0));
+  c_wait :
+  cover property (@(posedge i_clk) i_rst_n && dec_nxt.valid && (dec_nxt.kind == DEC_WAIT));
+  c_wait_on_wait :
+  cover property (@(posedge i_clk) i_rst_n && dec_nxt.valid && (dec_nxt.kind == DEC_WAIT) &&
+                  dec_nxt.wait_on_wait);
 
 endmodule
