@@ -849,10 +849,10 @@ cht_salt_mgr   150 ps
 cht_apb_regs   150 ps
 ============== ================
 
-The macros of ``cht_data_path`` are placed by hand (``syn/pnr/data_path_macros.tcl``) on a 426 by 410 um die. The 32
+The macros of ``cht_data_path`` are placed by hand (``syn/pnr/data_path_macros.tcl``) on a 456 by 460 um die. The 32
 data array macros stand in four pairs of columns, one pair per four tile rows of a group, four macros high and back to
-back, with their pins facing 30 um logic channels. The 24 fill and writeback buffer macros stand in back-to-back pairs
-in one row above the array. Every other unit is placed on a die sized for 40 % utilization by the macro placer.
+back, with their pins facing 36 um logic channels. The 24 fill and writeback buffer macros stand in back-to-back pairs
+in one row above the array, below a band of about 60 um that holds most of the unit's logic and ports. Every other unit is placed on a die sized for 40 % utilization by the macro placer.
 
 A unit passes when every net is routed, the detailed router leaves no DRC violation, and neither corner has negative
 setup or hold slack. ``syn/pnr/check_layout.py`` reads these figures from the flow's reports and fails on a violation,

@@ -24,8 +24,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # die sized to them, so that its clock tree and macro wires stay short. The macro placer spread
 # them over a die sized by utilization, and their clock arrived about 1 ns after the inputs.
 ifeq ($(CHT_UNIT),cht_data_path)
-export DIE_AREA = 0 0 426 410
-export CORE_AREA = 5 5 421 405
+export DIE_AREA = 0 0 456 460
+export CORE_AREA = 5 5 451 455
 export MACRO_PLACEMENT_TCL = $(CHT_ROOT)/syn/pnr/data_path_macros.tcl
 else
 export CORE_UTILIZATION ?= 40

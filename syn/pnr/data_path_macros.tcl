@@ -2,10 +2,11 @@
 # config.mk is sized to it. Every macro has its pins on its left edge, so macros stand back to back
 # in pairs of columns (R0 on the left, MY on the right) with their pins facing a logic channel.
 
-set channel 30.0
+set channel 36.0
 set margin 5.0
-set array_bottom 15.0
+set array_bottom 20.0
 set buffer_gap 10.0
+set buffer_row 24.0
 
 set block [ord::get_db_block]
 
@@ -43,7 +44,8 @@ foreach name $array {
 }
 set array_top [expr {$array_bottom + 4 * $height}]
 
-# fill and writeback buffers, in pairs along the top of the array
+# Fill and writeback buffers, in pairs along the top of the array. Most of the unit's logic and
+# ports sit above them, so the band above is left about 60 um high.
 lassign [master_size fakeregfile_32x46] buffer_width buffer_height
 set buffers [concat [macros_of $block fakeregfile_32x46] [macros_of $block fakeregfile_64x64] \
   [macros_of $block fakeregfile_128x64]]
@@ -54,7 +56,7 @@ set pairs [expr {[llength $buffers] / 2}]
 set row_width [expr {$pairs * 2 * $buffer_width + ($pairs - 1) * $buffer_gap}]
 set array_width [expr {4 * (2 * $width + $channel) + $channel}]
 set left [expr {$margin + ($array_width - $row_width) / 2}]
-set y [expr {$array_top + $buffer_gap + 10.0}]
+set y [expr {$array_top + $buffer_row}]
 set index 0
 foreach name $buffers {
   set pair [expr {$index / 2}]
