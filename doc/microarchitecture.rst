@@ -849,9 +849,11 @@ cht_salt_mgr   150 ps
 cht_apb_regs   150 ps
 ============== ================
 
-The macros of ``cht_data_path`` are placed by hand (``syn/pnr/data_path_macros.tcl``) on a 456 by 460 um die. The 32
-data array macros stand in four pairs of columns, one pair per four tile rows of a group, four macros high and back to
-back, with their pins facing 36 um logic channels. The 24 fill and writeback buffer macros stand in back-to-back pairs
+The macros of ``cht_data_path`` are placed by hand (``syn/pnr/data_path_macros.tcl``) on a 438 by 460 um die. The 32
+data array macros stand in eight columns of four, with their pins facing 40 um logic channels. The read data of a
+column tile is an OR over its 16 macros, and its write data goes to all 16, so each column tile faces two neighbouring
+channels, one per group, and columns that share no channel stand back to back. The outer columns stand at the die edges,
+so the ports are placed on the top and bottom edges. The 24 fill and writeback buffer macros stand in back-to-back pairs
 in one row above the array, below a band of about 60 um that holds most of the unit's logic and ports. Every other unit is placed on a die sized for 40 % utilization by the macro placer.
 
 A unit passes when every net is routed, the detailed router leaves no DRC violation, and neither corner has negative

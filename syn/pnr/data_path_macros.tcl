@@ -1,9 +1,9 @@
 # Macro floorplan of cht_data_path, sourced by the flow's macro placement step. The die area in
-# config.mk is sized to it. Every macro has its pins on its left edge, so macros stand back to back
-# in pairs of columns (R0 on the left, MY on the right) with their pins facing a logic channel.
+# config.mk is sized to it. Every macro has its pins on its left edge (R0), or on its right when
+# mirrored (MY), so the macros stand in columns of four whose pins face a logic channel.
 
-set channel 36.0
-set margin 5.0
+set channel 40.0
+set margin 6.0
 set array_bottom 20.0
 set buffer_gap 10.0
 set buffer_row 24.0
@@ -25,7 +25,10 @@ proc master_size {master} {
   return [list [ord::dbu_to_microns [$lef getWidth]] [ord::dbu_to_microns [$lef getHeight]]]
 }
 
-# data array, one pair of columns per four tile rows of a group, column tile 0 on the left
+# Data array in eight columns of four macros. The read data of a column tile is an OR over all 16
+# of its macros and its write data goes to all of them, so the 16 face two neighbouring channels,
+# one per group, with the half of the group's tile rows on either side of its channel. Columns
+# that share no channel stand back to back.
 lassign [master_size fakeram7_256x256] width height
 set array [macros_of $block fakeram7_256x256]
 if {[llength $array] != 32} {
@@ -37,10 +40,11 @@ foreach name $array {
   if {![regexp {g_group\[(\d+)\].*g_row\[(\d+)\]\.g_col\[(\d+)\]} $plain -> group row column]} {
     error "no group, row and column in data array macro $name"
   }
-  set pair [expr {2 * $group + $row / 4}]
-  set x [expr {$margin + $channel + $pair * (2 * $width + $channel) + $column * $width}]
+  set lane [expr {2 * $column + $group}]
+  set side [expr {$row / 4}]
+  set x [expr {$margin + $lane * (2 * $width + $channel) + $side * ($width + $channel)}]
   set y [expr {$array_bottom + ($row % 4) * $height}]
-  place_macro -macro_name $name -location [list $x $y] -orientation [expr {$column ? "MY" : "R0"}]
+  place_macro -macro_name $name -location [list $x $y] -orientation [expr {$side ? "R0" : "MY"}]
 }
 set array_top [expr {$array_bottom + 4 * $height}]
 
@@ -54,7 +58,7 @@ if {[llength $buffers] != 24 || [llength [macros_of $block fakeregfile_32x46]] !
 }
 set pairs [expr {[llength $buffers] / 2}]
 set row_width [expr {$pairs * 2 * $buffer_width + ($pairs - 1) * $buffer_gap}]
-set array_width [expr {4 * (2 * $width + $channel) + $channel}]
+set array_width [expr {4 * (2 * $width + $channel)}]
 set left [expr {$margin + ($array_width - $row_width) / 2}]
 set y [expr {$array_top + $buffer_row}]
 set index 0
