@@ -34,6 +34,8 @@ layout() {
   python3 syn/pnr/check_layout.py "$work" "$unit" "$status" > "$work/check.txt"
 }
 
+# every layout reads the port classes generated here, copied into its sources
+unset CHT_UNIT_PORTS
 mkdir -p build/pnr
 python3 syn/pnr/unit_ports.py build/pnr/unit_ports.tcl
 
