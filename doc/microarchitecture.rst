@@ -231,23 +231,28 @@ PROBE_OLD              one data command slot
 
 The arbiter checks only registered counts (``r_free``, ``b_free``, ``wb_free``, ``dq_free``), and its reservations
 and the issue leave it through registers (``o_rsv_r``, ``o_rsv_b``, ``o_rsv_wb``, ``o_issue``). The counts therefore
-show a reservation two cycles after its grant, and no path runs from a grant into a count. Each check is conservative
-by the arbiter's reservation of the previous cycle, which the counts do not show yet:
+show a reservation two cycles after its grant, and no path runs from a grant into a count. Each check counts the
+reservations that the counts do not show yet, the arbiter's of the previous cycle and those of target service:
 
-============= ============================================================================
+============= ==================================================================================
 Resource      Condition to reserve
-============= ============================================================================
-R queue       ``r_free > o_rsv_r``
-B queue       ``b_free > o_rsv_b``
+============= ==================================================================================
+R queue       ``r_free >= o_rsv_r + i_mshr_r_booked + i_mshr_r_call + 1``
+B queue       ``b_free >= o_rsv_b + i_mshr_b_booked + i_mshr_b_call + 1``
 writeback     ``wb_free > o_rsv_wb``
 data command  ``dq_free >= o_issue + i_mshr_dq_rsv + 2``
-============= ============================================================================
+============= ==================================================================================
 
-The MSHR file reserves response space for target service only when the free count is at least 3 in the cycle of the
-reservation. That covers its own reservation, an arbiter reservation in the same cycle and the arbiter reservation still
-on its way, so both can reserve in one cycle without a combinational handshake. The service is picked a cycle ahead on
-the counts of the pick cycle, so the pick asks for one more, for the arbiter reservation of the pick cycle, and one more
-again for a service in the pick cycle in the same direction. The service then reserves from a register.
+Response space is shared by the arbiter and target service in the same way as command slots, and both sides count it
+from registers. The free counts miss two reservations at most, the arbiter's reservation register (``o_rsv_r``,
+``o_rsv_b``) and the MSHR file's service pick register (``i_mshr_r_booked``, ``i_mshr_b_booked``), which reserves
+in the service cycle. A due target raises a registered call for its direction (``i_mshr_r_call``, ``i_mshr_b_call``).
+While the call is raised the arbiter issues an op that needs response space only while two entries remain after both
+registers, and the service pick takes an entry when one remains. Without a call the arbiter may take the last entry,
+and the pick then needs two. The arbiter and the pick can therefore reserve in one cycle without booking an entry
+twice, and a stream of hits cannot hold a due target back. The call is not needed for safety when the pick asks for
+two, so it costs a newly due target a cycle only when one entry is left. Assertions check in every simulation that
+neither free count falls below the reservations on their way.
 
 Command slots are shared by the arbiter and target service, and both count them from registers. The free count
 ``dq_free`` shows a slot only from the edge after the last register that carries it, so three reservations can be on
@@ -501,10 +506,10 @@ direction and ticket of its next target, and the error bit and domain of target 
 The next target of an entry is due when its ticket equals the done counter of its slot. The entry keeps this as a flag
 rather than reading the done counters every cycle. A commit advances the done counter of one slot, so it makes due only
 the ticket one above the committed one. The pipeline's commit and the file's commit of a cycle are broadcast with that
-ticket, and an entry whose next target holds it sets its flag. Both broadcasts come from registers, so the compare in
-every entry starts from flops: the pipeline's successor is formed at the compare stage and held in the view registers,
-and each entry offers the successor of its next ticket, which the service pick registers with the ticket. The order
-table loads the same successors into its counters. A target that becomes the next one is looked up once,
+ticket, and an entry whose next target holds it sets its flag. The pipeline's successor is formed at the compare stage
+and held in the view registers. The service's successor is formed once, in the service cycle, from the ticket held in
+the pick register, so no entry keeps an incrementer of its own. The order table loads the same successors into its
+counters. A target that becomes the next one is looked up once,
 with the commits of the same cycle taken into account. A target written by the decision uses the decide stage's
 lookup of the op's slot. The ticket behind a served target arrives from the ticket RAM a cycle after the pick and is
 looked up then, so the entry is not due in that cycle. With the pick a cycle ahead of the service, one entry serves at
@@ -539,8 +544,8 @@ simulation.
 Targets are served from the fill buffer before the FILL, one at a time, each when it is due and its response space and a
 command slot are reserved: a read target returns the fill buffer line, a write target merges its bytes into it.
 Service takes three cycles. In the pick cycle the service picker chooses a due target whose response space and command
-slot are available (see the credit rules above), and registers the entry with the target's row index, ticket and
-successor. The entry in service is left out. In the service cycle the file reserves the R or B space, commits the
+slot are available (see the credit rules above), and registers the entry with the target's row index and ticket.
+The entry in service is left out. In the service cycle the file reserves the R or B space, commits the
 ticket, advances the entry and reads the target's row, all from the pick register. The last target of a failed fill is
 dropped in the service cycle when the op at the decide stage has the entry's line (the claim register), because a merge
 could otherwise join an entry that has answered its last target. The check is made there rather than at the pick, so

@@ -17,6 +17,10 @@ module cht_tag_arb_formal
     input logic     [$clog2(BQ_DEPTH+1)-1:0] i_b_free,
     input logic     [$clog2(DQ_DEPTH+1)-1:0] i_dq_free,
     input logic     [                   1:0] i_mshr_dq_rsv,
+    input logic                              i_mshr_r_booked,
+    input logic                              i_mshr_b_booked,
+    input logic                              i_mshr_r_call,
+    input logic                              i_mshr_b_call,
     input logic     [             WB_BITS:0] i_wb_free
 );
 
@@ -60,6 +64,10 @@ module cht_tag_arb_formal
       .i_b_free         (i_b_free),
       .i_dq_free        (i_dq_free),
       .i_mshr_dq_rsv    (i_mshr_dq_rsv),
+      .i_mshr_r_booked  (i_mshr_r_booked),
+      .i_mshr_b_booked  (i_mshr_b_booked),
+      .i_mshr_r_call    (i_mshr_r_call),
+      .i_mshr_b_call    (i_mshr_b_call),
       .i_wb_free        (i_wb_free),
       .o_grant          (grant),
       .o_issue          (issue),

@@ -174,6 +174,10 @@ module cht_llc
   logic                                                 tag_rsv_b;
   logic                                                 mshr_rsv_r;
   logic                                                 mshr_rsv_b;
+  logic                                                 mshr_r_booked;
+  logic                                                 mshr_b_booked;
+  logic                                                 mshr_r_call;
+  logic                                                 mshr_b_call;
   logic                                                 op_issue;
   logic       [$clog2(DQ_DEPTH+1)-1:0]                  dq_free;
   logic       [                   1:0]                  mshr_dq_rsv;
@@ -311,6 +315,10 @@ module cht_llc
       .o_rsv_b          (tag_rsv_b),
       .i_dq_free        (dq_free),
       .i_mshr_dq_rsv    (mshr_dq_rsv),
+      .i_mshr_r_booked  (mshr_r_booked),
+      .i_mshr_b_booked  (mshr_b_booked),
+      .i_mshr_r_call    (mshr_r_call),
+      .i_mshr_b_call    (mshr_b_call),
       .o_issue          (op_issue),
       .i_wb_free        (wb_free),
       .o_rsv_wb         (tag_rsv_wb),
@@ -366,8 +374,14 @@ module cht_llc
       .i_wb_line         (wb_line),
       .i_r_free          (r_free),
       .i_b_free          (b_free),
+      .i_tag_rsv_r       (tag_rsv_r),
+      .i_tag_rsv_b       (tag_rsv_b),
       .o_rsv_r           (mshr_rsv_r),
       .o_rsv_b           (mshr_rsv_b),
+      .o_r_booked        (mshr_r_booked),
+      .o_b_booked        (mshr_b_booked),
+      .o_r_call          (mshr_r_call),
+      .o_b_call          (mshr_b_call),
       .i_dq_free         (dq_free),
       .i_tag_issue       (op_issue),
       .o_dq_rsv          (mshr_dq_rsv),

@@ -53,8 +53,14 @@ module cht_mshr
     // target service
     input  logic  [$clog2(RQ_LINES+1)-1:0] i_r_free,
     input  logic  [$clog2(BQ_DEPTH+1)-1:0] i_b_free,
+    input  logic                           i_tag_rsv_r,
+    input  logic                           i_tag_rsv_b,
     output logic                           o_rsv_r,
     output logic                           o_rsv_b,
+    output logic                           o_r_booked,
+    output logic                           o_b_booked,
+    output logic                           o_r_call,
+    output logic                           o_b_call,
     input  logic  [$clog2(DQ_DEPTH+1)-1:0] i_dq_free,
     input  logic                           i_tag_issue,
     output logic  [                   1:0] o_dq_rsv,
@@ -67,12 +73,8 @@ module cht_mshr
     output owner_t o_release_domain
 );
 
-  // Two slots cover a reservation of the tag arbiter in the same cycle, and the third one it
-  // made a cycle earlier, which the counts show only a cycle late.
-  localparam int unsigned SERVE_ROOM = 3;
-  // The pick is made a cycle ahead of the service, on counts that miss the reservation of the
-  // service in progress and one more arbiter issue, so it asks for one slot more.
-  localparam int unsigned PICK_ROOM = 1;
+  localparam int unsigned R_FREE_BITS = $clog2(RQ_LINES + 1);
+  localparam int unsigned B_FREE_BITS = $clog2(BQ_DEPTH + 1);
   localparam int unsigned DQ_FREE_BITS = $clog2(DQ_DEPTH + 1);
 
   // Payloads are qualified by their valid bits, because the registers behind them are not reset.
@@ -118,7 +120,6 @@ module cht_mshr
   logic           [     MSHRS-1:0] last;
   target_idx_t    [     MSHRS-1:0] next_index;
   target_ticket_t [     MSHRS-1:0] next_ticket;
-  seq_t           [     MSHRS-1:0] next_succ;
   logic           [     MSHRS-1:0] retried;
   logic           [     MSHRS-1:0] loading;
   logic           [     MSHRS-1:0] release_request;
@@ -135,6 +136,7 @@ module cht_mshr
   logic           [     MSHRS-1:0] claim;
   logic           [     MSHRS-1:0] wait_match;
   logic           [     MSHRS-1:0] serve_candidate;
+  logic           [     MSHRS-1:0] next_write;
 
   logic           [WB_ENTRIES-1:0] wb_match;
   logic                            alloc_decision;
@@ -212,7 +214,7 @@ module cht_mshr
   mshr_idx_t                       serve_pick;
   target_idx_t                     serve_index_r;
   target_ticket_t                  serve_ticket_r;
-  seq_t                            serve_succ_r;
+  seq_t                            serve_succ;
   logic                            release_pick_valid;
   mshr_idx_t                       release_pick;
   logic                            release_valid_r;
@@ -240,6 +242,11 @@ module cht_mshr
   // service, picked in one cycle and issued in the next
   logic                            r_space;
   logic                            b_space;
+  logic                            r_booked;
+  logic                            b_booked;
+  logic                            r_call_r;
+  logic                            b_call_r;
+  logic           [     MSHRS-1:0] call;
   logic                            dq_space;
   logic           [DQ_FREE_BITS:0] dq_booked;
   logic                            pipe_commit;
@@ -348,7 +355,6 @@ module cht_mshr
         .o_last           (last[e]),
         .o_next_index     (next_index[e]),
         .o_next_ticket    (next_ticket[e]),
-        .o_next_succ      (next_succ[e]),
         .o_loading        (loading[e]),
         .o_release_request(release_request[e]),
         .o_retried        (retried[e])
@@ -376,7 +382,7 @@ module cht_mshr
       .i_mshr_commit_write(serve_ticket.is_write),
       .i_mshr_commit_slot (serve_ticket.ticket.slot),
       .i_mshr_commit_seq  (serve_ticket.ticket.seq),
-      .i_mshr_commit_next (serve_succ_r),
+      .i_mshr_commit_next (serve_succ),
       .i_compare_write    (compare_write),
       .i_compare_slot     (compare_slot),
       .o_compare_issue    (compare_issue),
@@ -445,6 +451,7 @@ module cht_mshr
   // successor of their ticket from registers, the pipeline's from the view and the service's
   // from its pick.
   assign serve_ticket = serve_ticket_r;
+  assign serve_succ   = serve_ticket_r.ticket.seq + 1'b1;
   // a row that no entry loads may never have been written
   assign load_ticket  = (mcmd_valid_r && loading[mcmd_entry_r]) ? load_row : '0;
 
@@ -456,7 +463,7 @@ module cht_mshr
     due_valid[1] = serve_valid;
     due_ticket[1].is_write = serve_ticket.is_write;
     due_ticket[1].ticket.slot = serve_ticket.ticket.slot;
-    due_ticket[1].ticket.seq = serve_succ_r;
+    due_ticket[1].ticket.seq = serve_succ;
     incoming_due = view_due_r || (due_valid[1] && (due_ticket[1] == {view_write_r, view_slot_r,
                                                                       view_seq_r}));
     load_due = (load_ticket.ticket.seq == load_done) ||
@@ -713,12 +720,36 @@ module cht_mshr
   // A target is picked a cycle ahead and served from the pick register. The service reserves
   // response space, commits the ticket and updates the entry, and its command leaves a cycle later
   // with the target's row.
-  assign r_space = i_r_free >= ($clog2(
-      RQ_LINES + 1
-  ))'(SERVE_ROOM + PICK_ROOM + 32'(serve_pick_valid && !serve_ticket.is_write));
-  assign b_space = i_b_free >= ($clog2(
-      BQ_DEPTH + 1
-  ))'(SERVE_ROOM + PICK_ROOM + 32'(serve_pick_valid && serve_ticket.is_write));
+  // Response space is shared as the command slots are, and both sides count the arbiter's
+  // reservation register and the pick register. A due target raises a registered call for its
+  // direction. While the call is up the tag arbiter leaves the last R or B entry, and the pick may
+  // take it. Without a call the arbiter may take the last entry, so the pick then needs two.
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      call[e] = serve_request[e] && due[e];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_call_r <= 1'b0;
+      b_call_r <= 1'b0;
+    end else begin
+      r_call_r <= (call & ~next_write) != '0;
+      b_call_r <= (call & next_write) != '0;
+    end
+  end
+
+  assign r_booked = serve_pick_valid && !serve_ticket.is_write;
+  assign b_booked = serve_pick_valid && serve_ticket.is_write;
+  assign r_space = (R_FREE_BITS + 1)'(i_r_free) >= (R_FREE_BITS + 1)'(i_tag_rsv_r) +
+      (R_FREE_BITS + 1)'(r_booked) + (R_FREE_BITS + 1)'(!r_call_r) + (R_FREE_BITS + 1)'(1);
+  assign b_space = (B_FREE_BITS + 1)'(i_b_free) >= (B_FREE_BITS + 1)'(i_tag_rsv_b) +
+      (B_FREE_BITS + 1)'(b_booked) + (B_FREE_BITS + 1)'(!b_call_r) + (B_FREE_BITS + 1)'(1);
+  assign o_r_booked = r_booked;
+  assign o_b_booked = b_booked;
+  assign o_r_call = r_call_r;
+  assign o_b_call = b_call_r;
 
   // The tag arbiter issues only while two command slots remain after every reservation in flight,
   // and service may take the last one. The free count shows an arbiter issue, a pick and a
@@ -732,6 +763,7 @@ module cht_mshr
   // the entry in service is left out
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
+      next_write[e] = next_ticket[e].is_write;
       serve_candidate[e] = serve_request[e] && due[e] && dq_space && !serve_grant[e] &&
           (next_ticket[e].is_write ? b_space : r_space);
     end
@@ -762,7 +794,6 @@ module cht_mshr
   always_ff @(posedge i_clk) begin
     serve_index_r     <= next_index[pick_index];
     serve_ticket_r    <= next_ticket[pick_index];
-    serve_succ_r      <= next_succ[pick_index];
     serve_fail_last_r <= fill_error[pick_index] && last[pick_index];
   end
 
@@ -973,7 +1004,6 @@ module cht_mshr
   a_serve_registers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     serve_pick_valid |-> (serve_ticket_r == next_ticket[serve_pick]) &&
-      (serve_succ_r == next_ticket[serve_pick].ticket.seq + 1'b1) &&
       (serve_index_r == next_index[serve_pick]));
   a_view_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -981,13 +1011,13 @@ module cht_mshr
       (decision.ticket.slot == view_slot_r) && (decision.req.is_write == view_write_r) &&
       (decision.ticket.seq == view_seq_r) && (view_succ_r == view_seq_r + 1'b1) &&
       (o_view.due == (view_seq_r == view_done_base_r + seq_t'(view_commit_r))));
-  a_serve_space :
+  // the free counts never go below the reservations on their way
+  a_r_free_booked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    serve_pick_valid |-> (serve_ticket.is_write ? (i_b_free >= ($clog2(
-      BQ_DEPTH + 1
-  ))'(SERVE_ROOM)) : (i_r_free >= ($clog2(
-      RQ_LINES + 1
-  ))'(SERVE_ROOM))));
+    (R_FREE_BITS + 1)'(i_r_free) >= (R_FREE_BITS + 1)'(i_tag_rsv_r) + (R_FREE_BITS + 1)'(r_booked));
+  a_b_free_booked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (B_FREE_BITS + 1)'(i_b_free) >= (B_FREE_BITS + 1)'(i_tag_rsv_b) + (B_FREE_BITS + 1)'(b_booked));
   a_wb_set_announced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_set_valid |-> wb_coming_r);
   a_wb_coming :

@@ -91,7 +91,6 @@ module cht_mshr_entry
     output logic           o_last,
     output target_idx_t    o_next_index,
     output target_ticket_t o_next_ticket,
-    output seq_t           o_next_succ,
     output logic           o_loading,
     output logic           o_release_request,
     output logic           o_retried
@@ -505,7 +504,6 @@ module cht_mshr_entry
   assign o_due = due_r;
   assign o_next_index = served_r[TARGET_BITS-1:0];
   assign o_next_ticket = next_ticket_r;
-  assign o_next_succ = next_ticket_r.ticket.seq + 1'b1;
   assign o_retried = retried_r;
   assign o_loading = loading_r;
 

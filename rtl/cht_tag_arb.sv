@@ -30,6 +30,10 @@ module cht_tag_arb
     input  logic     [ B_FREE_BITS-1:0] i_b_free,
     input  logic     [DQ_FREE_BITS-1:0] i_dq_free,
     input  logic     [             1:0] i_mshr_dq_rsv,
+    input  logic                        i_mshr_r_booked,
+    input  logic                        i_mshr_b_booked,
+    input  logic                        i_mshr_r_call,
+    input  logic                        i_mshr_b_call,
     input  logic     [       WB_BITS:0] i_wb_free,
     output logic                        o_grant,
     output logic                        o_issue,
@@ -61,10 +65,16 @@ module cht_tag_arb
   logic                   fill_wait;
 
   // reservations
-  // The credit counts take the reservations a cycle late, so each check also covers the one
-  // made in the previous cycle, which the counts do not show yet.
-  assign r_ok = i_r_free > R_FREE_BITS'(rsv_r_r);
-  assign b_ok = i_b_free > B_FREE_BITS'(rsv_b_r);
+  // The credit counts take the reservations a cycle late, so each check also covers the ones
+  // made in the previous cycle, which the counts do not show yet. Target service counts them as
+  // well. While it calls for response space, an op that needs some issues only while two entries
+  // remain, and the service may take the last one.
+  assign r_ok = (R_FREE_BITS + 1)'(i_r_free) >= (R_FREE_BITS + 1)'(rsv_r_r) +
+      (R_FREE_BITS + 1)'(i_mshr_r_booked) + (R_FREE_BITS + 1)'(i_mshr_r_call) +
+      (R_FREE_BITS + 1)'(1);
+  assign b_ok = (B_FREE_BITS + 1)'(i_b_free) >= (B_FREE_BITS + 1)'(rsv_b_r) +
+      (B_FREE_BITS + 1)'(i_mshr_b_booked) + (B_FREE_BITS + 1)'(i_mshr_b_call) +
+      (B_FREE_BITS + 1)'(1);
   // Target service may take the last command slot, so an op issues only while two remain after
   // every reservation the free count does not show yet.
   assign slot_open = i_enable && !i_bubble &&
@@ -163,6 +173,12 @@ module cht_tag_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsv_r |-> r_ok);
   a_rsv_b_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsv_b |-> b_ok);
+  a_r_free_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (R_FREE_BITS + 1)'(i_r_free) >= (R_FREE_BITS + 1)'(rsv_r_r) + (R_FREE_BITS + 1)'(i_mshr_r_booked));
+  a_b_free_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (B_FREE_BITS + 1)'(i_b_free) >= (B_FREE_BITS + 1)'(rsv_b_r) + (B_FREE_BITS + 1)'(i_mshr_b_booked));
   a_rsv_wb_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rsv_wb |-> (i_wb_free > (WB_BITS + 1)'(rsv_wb_r)));

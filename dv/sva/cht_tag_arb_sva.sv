@@ -25,6 +25,10 @@ module cht_tag_arb_sva
     input logic [ B_FREE_BITS-1:0] i_b_free,
     input logic [DQ_FREE_BITS-1:0] i_dq_free,
     input logic [             1:0] i_mshr_dq_rsv,
+    input logic                    i_mshr_r_booked,
+    input logic                    i_mshr_b_booked,
+    input logic                    i_mshr_r_call,
+    input logic                    i_mshr_b_call,
     input logic [       WB_BITS:0] i_wb_free
 );
 
@@ -34,6 +38,8 @@ module cht_tag_arb_sva
   // so a request that sees them is not held back by its own resources.
   logic                 slot_free;
   logic                 wb_room;
+  logic                 r_room;
+  logic                 b_room;
   logic                 new_room;
   logic                 replay_room;
   logic                 grant_r;
@@ -52,9 +58,10 @@ module cht_tag_arb_sva
   assign slot_free = i_enable && !i_bubble &&
       ((DQ_FREE_BITS + 1)'(i_dq_free) >= (DQ_FREE_BITS + 1)'(i_mshr_dq_rsv) + (DQ_FREE_BITS + 1)'(3));
   assign wb_room = i_wb_free >= (WB_BITS + 1)'(2);
-  assign new_room = i_new_write ? (i_b_free >= B_FREE_BITS'(2)) : (i_r_free >= R_FREE_BITS'(2));
-  assign replay_room = i_replay_is_probe ||
-      (i_replay_write ? (i_b_free >= B_FREE_BITS'(2)) : (i_r_free >= R_FREE_BITS'(2)));
+  assign r_room = (R_FREE_BITS + 1)'(i_r_free) >= (R_FREE_BITS + 1)'(i_mshr_r_booked) + (R_FREE_BITS + 1)'(i_mshr_r_call) + (R_FREE_BITS + 1)'(2);
+  assign b_room = (B_FREE_BITS + 1)'(i_b_free) >= (B_FREE_BITS + 1)'(i_mshr_b_booked) + (B_FREE_BITS + 1)'(i_mshr_b_call) + (B_FREE_BITS + 1)'(2);
+  assign new_room = i_new_write ? b_room : r_room;
+  assign replay_room = i_replay_is_probe || (i_replay_write ? b_room : r_room);
 
   // a retried fill behind a grant waits for the empty slot it needs
   always_ff @(posedge i_clk) begin
@@ -166,5 +173,9 @@ bind cht_tag_arb cht_tag_arb_sva u_arb_sva (
     .i_b_free         (i_b_free),
     .i_dq_free        (i_dq_free),
     .i_mshr_dq_rsv    (i_mshr_dq_rsv),
+    .i_mshr_r_booked  (i_mshr_r_booked),
+    .i_mshr_b_booked  (i_mshr_b_booked),
+    .i_mshr_r_call    (i_mshr_r_call),
+    .i_mshr_b_call    (i_mshr_b_call),
     .i_wb_free        (i_wb_free)
 );

@@ -66,6 +66,12 @@ module tb_cht_mshr;
   logic       [$clog2(BQ_DEPTH+1)-1:0] b_free;
   logic                                rsv_r;
   logic                                rsv_b;
+  logic                                tag_rsv_r;
+  logic                                tag_rsv_b;
+  logic                                r_booked;
+  logic                                b_booked;
+  logic                                r_call;
+  logic                                b_call;
   logic       [$clog2(DQ_DEPTH+1)-1:0] dq_free;
   logic                                mcmd_valid;
   mcmd_t                               mcmd;
@@ -111,8 +117,14 @@ module tb_cht_mshr;
       .i_wb_line         (wb_line),
       .i_r_free          (r_free),
       .i_b_free          (b_free),
+      .i_tag_rsv_r       (tag_rsv_r),
+      .i_tag_rsv_b       (tag_rsv_b),
       .o_rsv_r           (rsv_r),
       .o_rsv_b           (rsv_b),
+      .o_r_booked        (r_booked),
+      .o_b_booked        (b_booked),
+      .o_r_call          (r_call),
+      .o_b_call          (b_call),
       .i_dq_free         (dq_free),
       .i_tag_issue       (tag_issue),
       .o_dq_rsv          (dq_rsv),
@@ -157,7 +169,7 @@ module tb_cht_mshr;
   int         e_state           [      MSHRS];
   owner_t     e_domain          [      MSHRS];
   line_addr_t e_line            [      MSHRS];
-  int         e_targets         [      MSHRS] [      $];
+  int         e_targets         [      MSHRS] [          $];
   int         e_served          [      MSHRS];
   bit         e_fill_issued     [      MSHRS];
   bit         e_retried         [      MSHRS];
@@ -197,75 +209,79 @@ module tb_cht_mshr;
     line_addr_t line;
   } wb_event_t;
 
-  event_t     fill_events            [          $];
-  event_t     release_events         [          $];
-  wb_event_t  wb_events              [          $];
-  bit         tb_wb_valid            [ WB_ENTRIES];
-  line_addr_t tb_wb_line             [ WB_ENTRIES];
-  int         tb_wb_clear_at         [ WB_ENTRIES];
-  bit         ar_prev;
+  event_t      fill_events            [          $];
+  event_t      release_events         [          $];
+  wb_event_t   wb_events              [          $];
+  bit          tb_wb_valid            [ WB_ENTRIES];
+  line_addr_t  tb_wb_line             [ WB_ENTRIES];
+  int          tb_wb_clear_at         [ WB_ENTRIES];
+  bit          ar_prev;
 
   // command queue model, filled by arbiter issues and commands a cycle after them
-  int         dq_used = 0;
-  int         dq_drain_pct = 50;
-  bit         dq_last_issue;
-  bit         dq_last_mcmd;
-  bit         dq_rule_ok        [          2];
-  int         retry_pct = 0;
-  int         seen_retried_fills = 0;
+  int          dq_used = 0;
+  int          dq_drain_pct = 50;
+  bit          dq_last_issue;
+  bit          dq_last_mcmd;
+  bit          dq_rule_ok             [          2];
+  int          retry_pct = 0;
+  int          seen_retried_fills = 0;
 
   // the pick cycle of a command, one before the command
-  bit         pick_rsv_r;
-  bit         pick_rsv_b;
-  int         pick_r_free;
-  int         pick_b_free;
-  bit         pick_commit;
-  bit         pick_commit_write;
+  bit          pick_rsv_r;
+  bit          pick_rsv_b;
+  int          pick_r_free;
+  int          pick_b_free;
+  bit          pick_tag_rsv_r;
+  bit          pick_tag_rsv_b;
+  bit          tag_rsv_r_nxt;
+  bit          tag_rsv_b_nxt;
+  bit          pick_commit;
+  bit          pick_commit_write;
   order_slot_t pick_commit_slot;
 
   // writeback allocated at the next edge, announced by this cycle's decision
-  bit         wb_announced;
-  line_addr_t wb_announced_line;
+  bit          wb_announced;
+  line_addr_t  wb_announced_line;
 
   // a probe offer may outlast the walk by a cycle
-  int         walk_end_cycle = -1;
-  bit         probe_late             [      MSHRS];
+  int          walk_end_cycle = -1;
+  bit          probe_late             [      MSHRS];
 
   // levels the free counts move towards
-  int         r_free_goal;
-  int         b_free_goal;
+  int          r_free_goal;
+  int          b_free_goal;
 
   // knobs
-  bit         generate_random = 1'b0;
-  int         fill_error_pct = 6;
-  int         fill_delay_min = 4;
-  int         fill_delay_max = 40;
-  int         bypass_pct = 10;
-  int         line_pool = 12;
-  int         id_pool = 20;
-  int         cache_limit = 6;
-  bit         allow_walk = 1'b0;
-  int         walk_counter = 0;
-  int         ar_count               [line_addr_t];
+  bit          generate_random = 1'b0;
+  int          fill_error_pct = 6;
+  int          fill_delay_min = 4;
+  int          fill_delay_max = 40;
+  int          bypass_pct = 10;
+  int          line_pool = 12;
+  int          id_pool = 20;
+  int          cache_limit = 6;
+  bit          allow_walk = 1'b0;
+  int          walk_counter = 0;
+  int          ar_count               [line_addr_t];
 
   // directed control of the stand-in arbiter and memory
-  bit         directed_arb = 1'b0;
-  int         fill_release = 0;
-  int         new_release = 0;
-  int         fixed_delay            [line_addr_t];
-  int         new_issue_cycle        [        int];
-  int         fill_issue_cycle       [line_addr_t];
+  bit          directed_arb = 1'b0;
+  int          fill_release = 0;
+  int          new_release = 0;
+  int          fixed_delay            [line_addr_t];
+  int          new_issue_cycle        [int];
+  int          fill_issue_cycle       [line_addr_t];
 
   // stimulus coverage
-  int         seen_dec               [      dec_e];
-  int         seen_mcmd              [     mcmd_e];
-  int         seen_walks = 0;
-  int         seen_fill_errors = 0;
-  int         seen_wb_sets = 0;
-  int         seen_wait_on_wait = 0;
-  int         seen_rewait = 0;
-  int         peak_tokens = 0;
-  int         random_fill_max = 40;
+  int          seen_dec               [      dec_e];
+  int          seen_mcmd              [     mcmd_e];
+  int          seen_walks = 0;
+  int          seen_fill_errors = 0;
+  int          seen_wb_sets = 0;
+  int          seen_wait_on_wait = 0;
+  int          seen_rewait = 0;
+  int          peak_tokens = 0;
+  int          random_fill_max = 40;
 
   function automatic void fail(input string text);
     $display("ERROR cycle %0d: %s", cycle, text);
@@ -426,8 +442,13 @@ module tb_cht_mshr;
         if (op.op == OP_NEW) begin
           ticket = tb_issue[dir][bucket];
           if (int'(view.next_ticket.seq) != ticket || int'(view.next_ticket.slot) != bucket) begin
-            fail($sformatf("next_ticket %0d/%0d expected %0d/%0d", view.next_ticket.slot,
-                           view.next_ticket.seq, bucket, ticket));
+            fail($sformatf(
+                 "next_ticket %0d/%0d expected %0d/%0d",
+                 view.next_ticket.slot,
+                 view.next_ticket.seq,
+                 bucket,
+                 ticket
+                 ));
           end
           recs[serial].ticket = ticket;
           tb_issue[dir][bucket] = (ticket + 1) % 256;
@@ -657,8 +678,9 @@ module tb_cht_mshr;
     if (!dq_rule_ok[1]) begin
       fail("command picked without a free command slot");
     end
-    if (mcmd.req.is_write ? (pick_b_free < 3 || !pick_rsv_b || pick_rsv_r) :
-        (pick_r_free < 3 || !pick_rsv_r || pick_rsv_b)) begin
+    if (mcmd.req.is_write ?
+        (pick_b_free < int'(pick_tag_rsv_b) + 1 || !pick_rsv_b || pick_rsv_r) :
+        (pick_r_free < int'(pick_tag_rsv_r) + 1 || !pick_rsv_r || pick_rsv_b)) begin
       fail("command without response space reserved");
     end
     if (e_state[e] == E_HELD) begin
@@ -718,7 +740,9 @@ module tb_cht_mshr;
       return;
     end
     if (fill_valid && cycle >= fill_release && !(fill_op.retried && tag_issue) &&
-        (directed_arb || chance(85) != 0)) begin
+        (directed_arb || chance(
+            85
+        ) != 0)) begin
       e = int'(fill_op.entry);
       if (fill_op.retried != e_retried[e]) begin
         fail($sformatf("FILL of entry %0d retried flag %0d", e, fill_op.retried));
@@ -773,7 +797,9 @@ module tb_cht_mshr;
         issue_op.op = OP_REPLAY;
       end
     end else if (new_queue.size() > 0 && tokens < MSHRS && cycle >= new_release &&
-                 (directed_arb || chance(80) != 0)) begin
+                 (directed_arb || chance(
+            80
+        ) != 0)) begin
       serial = new_queue.pop_front();
       new_issue_cycle[serial] = cycle;
       tokens++;
@@ -812,11 +838,19 @@ module tb_cht_mshr;
         fail($sformatf("AR for entry %0d not expected", e));
       end else begin
         e_ar_done[e] = 1'b1;
-        fill_events.push_back('{cycle + (fixed_delay.exists(
-                              line
-                              ) ? fixed_delay[line] : int'($urandom_range(
-                              fill_delay_max, fill_delay_min
-                              ))), mshr_idx_t'(e), (chance(fill_error_pct) != 0)});
+        fill_events.push_back('{
+                              cycle
+                              + (
+                              fixed_delay.exists
+                              (
+                                  line
+                              ) ?
+                              fixed_delay[line]
+                              : int'(
+                              $urandom_range(fill_delay_max, fill_delay_min)
+                              )
+                              ),
+                              mshr_idx_t'(e), (chance(fill_error_pct) != 0)});
       end
       if (ar_count.exists(line)) begin
         ar_count[line]++;
@@ -946,15 +980,21 @@ module tb_cht_mshr;
         wb_clr_idx   = wb_idx_t'(k);
       end
     end
-    // The response counts rise at once and fall by one a cycle at most, as one arbiter issue a
-    // cycle takes space from them.
+    // The response counts take the reservations presented in the last cycle, the arbiter's and
+    // the service's, and rise at once towards their goals as responses leave. An arbiter
+    // stand-in reserves while one entry remains after every reservation on its way, two while the
+    // file calls for space, and often while a count is above its goal to bring it down.
     if (cycle % 8 == 0) begin
-      r_free_goal = chance(75) != 0 ? $urandom_range(RQ_LINES, 2) : $urandom_range(1, 0);
-      b_free_goal = chance(75) != 0 ? $urandom_range(BQ_DEPTH, 2) : $urandom_range(1, 0);
+      r_free_goal  = chance(75) != 0 ? $urandom_range(RQ_LINES, 2) : $urandom_range(1, 0);
+      b_free_goal  = chance(75) != 0 ? $urandom_range(BQ_DEPTH, 2) : $urandom_range(1, 0);
       dq_drain_pct = chance(75) != 0 ? 100 : 20;
     end
-    r_free = ($clog2(RQ_LINES + 1))'(step_free(int'(r_free), r_free_goal));
-    b_free = ($clog2(BQ_DEPTH + 1))'(step_free(int'(b_free), b_free_goal));
+    r_free = ($clog2(RQ_LINES + 1))
+        '(take_free(int'(r_free), int'(tag_rsv_r) + int'(pick_rsv_r), r_free_goal, "R"));
+    b_free = ($clog2(BQ_DEPTH + 1))
+        '(take_free(int'(b_free), int'(tag_rsv_b) + int'(pick_rsv_b), b_free_goal, "B"));
+    tag_rsv_r = tag_rsv_r_nxt;
+    tag_rsv_b = tag_rsv_b_nxt;
 
     // The command queue takes an arbiter issue and a command at the edge after them, and drains
     // at most one command a cycle, slowly in some periods to keep it full.
@@ -1013,6 +1053,12 @@ module tb_cht_mshr;
     pick_rsv_b = rsv_b;
     pick_r_free = int'(r_free);
     pick_b_free = int'(b_free);
+    pick_tag_rsv_r = tag_rsv_r;
+    pick_tag_rsv_b = tag_rsv_b;
+    tag_rsv_r_nxt = chance((int'(r_free) > r_free_goal) ? 90 : 30) != 0 &&
+        (int'(r_free) >= int'(tag_rsv_r) + int'(r_booked) + int'(r_call) + 1);
+    tag_rsv_b_nxt = !tag_rsv_r_nxt && chance((int'(b_free) > b_free_goal) ? 90 : 30) != 0 &&
+        (int'(b_free) >= int'(tag_rsv_b) + int'(b_booked) + int'(b_call) + 1);
     pick_commit = dec_nxt.valid && (dec_nxt.kind == DEC_HIT || dec_nxt.kind == DEC_ERR);
     pick_commit_write = dec_nxt.req.is_write;
     pick_commit_slot = dec_nxt.ticket.slot;
@@ -1021,7 +1067,7 @@ module tb_cht_mshr;
     check_decision();
     arbitrate();
     dq_last_issue = tag_issue;
-    dq_last_mcmd = mcmd_valid;
+    dq_last_mcmd  = mcmd_valid;
     check_ar();
     ar_prev = arvalid && !arready;
     if (release_valid) begin
@@ -1094,8 +1140,13 @@ module tb_cht_mshr;
     dec_t got;
     got = dut.decision;
     if (got.valid != dec_nxt.valid || (got.valid && got.kind != dec_nxt.kind)) begin
-      fail($sformatf("decision %0d %s expected %0d %s", got.valid, got.kind.name(), dec_nxt.valid,
-                     dec_nxt.kind.name()));
+      fail($sformatf(
+           "decision %0d %s expected %0d %s",
+           got.valid,
+           got.kind.name(),
+           dec_nxt.valid,
+           dec_nxt.kind.name()
+           ));
       return;
     end
     if (!got.valid) begin
@@ -1105,8 +1156,13 @@ module tb_cht_mshr;
       fail("decision op or source entry");
     end
     if ((got.op == OP_NEW || got.op == OP_REPLAY) && got.ticket != dec_nxt.ticket) begin
-      fail($sformatf("decision ticket %0d/%0d expected %0d/%0d", got.ticket.slot, got.ticket.seq,
-                     dec_nxt.ticket.slot, dec_nxt.ticket.seq));
+      fail($sformatf(
+           "decision ticket %0d/%0d expected %0d/%0d",
+           got.ticket.slot,
+           got.ticket.seq,
+           dec_nxt.ticket.slot,
+           dec_nxt.ticket.seq
+           ));
     end
     if (got.kind inside {DEC_HIT_HOLD, DEC_ERR_HOLD, DEC_MISS_ALLOC, DEC_MISS_MERGE, DEC_WAIT} &&
         got.entry != dec_nxt.entry) begin
@@ -1151,8 +1207,15 @@ module tb_cht_mshr;
     void'(wb_events.pop_front());
   endtask
 
-  function automatic int step_free(input int count, input int goal);
-    return (goal >= count) ? goal : count - 1;
+  function automatic int take_free(input int count, input int taken, input int goal,
+                                   input string name);
+    int left;
+    left = count - taken;
+    if (left < 0) begin
+      fail($sformatf("%s space booked %0d entries past the free count", name, -left));
+      left = 0;
+    end
+    return (goal > left) ? goal : left;
   endfunction
 
   // walker stand-in: old lines leave one by one, the walk ends on an idle pipeline
@@ -1369,7 +1432,7 @@ module tb_cht_mshr;
   // design-review case: partial writes issued one to three cycles before and after the FILL pick
   // of their line, and four and five cycles before it
   task automatic directed_fill_pick_race();
-    int         offsets [8] = '{-5, -4, -3, -2, -1, 1, 2, 3};
+    int         offsets  [8] = '{-5, -4, -3, -2, -1, 1, 2, 3};
     int         r;
     int         w;
     int         start;
@@ -1382,7 +1445,7 @@ module tb_cht_mshr;
       line = line_addr_t'(64'h4000 + k);
       cache.delete();
       fill_release = 1 << 30;
-      new_release = 0;
+      new_release  = 0;
       submit(1'b0, 1'b0, 2, line, 0, r);
       wait_decided(r, DEC_MISS_ALLOC, "race read");
       start = cycle;
@@ -1395,35 +1458,43 @@ module tb_cht_mshr;
       w = make_request(1'b1, 1'b0, 1'b0, 3, line, 1);
       if (offsets[k] < 0) begin
         new_queue.push_back(w);
-        while (!new_issue_cycle.exists(w)) begin
+        while (!new_issue_cycle.exists(
+            w
+        )) begin
           tick();
         end
         s_cycle = new_issue_cycle[w];
         fill_release = s_cycle - offsets[k];
-        while (!fill_issue_cycle.exists(line)) begin
+        while (!fill_issue_cycle.exists(
+            line
+        )) begin
           tick();
         end
         f_cycle = fill_issue_cycle[line];
         if (offsets[k] >= -3 && f_cycle != s_cycle - offsets[k]) begin
-          fail($sformatf("race %0d: FILL issued %0d cycles after the write", offsets[k],
-                         f_cycle - s_cycle));
+          fail($sformatf(
+               "race %0d: FILL issued %0d cycles after the write", offsets[k], f_cycle - s_cycle));
         end
       end else begin
-        new_release = 1 << 30;
+        new_release  = 1 << 30;
         fill_release = 0;
-        while (!fill_issue_cycle.exists(line)) begin
+        while (!fill_issue_cycle.exists(
+            line
+        )) begin
           tick();
         end
         f_cycle = fill_issue_cycle[line];
         new_release = f_cycle + offsets[k];
         new_queue.push_back(w);
-        while (!new_issue_cycle.exists(w)) begin
+        while (!new_issue_cycle.exists(
+            w
+        )) begin
           tick();
         end
         s_cycle = new_issue_cycle[w];
         if (s_cycle != f_cycle + offsets[k]) begin
-          fail($sformatf("race %0d: write issued %0d cycles after the FILL", offsets[k],
-                         s_cycle - f_cycle));
+          fail($sformatf(
+               "race %0d: write issued %0d cycles after the FILL", offsets[k], s_cycle - f_cycle));
         end
       end
 
@@ -1543,6 +1614,10 @@ module tb_cht_mshr;
     wb_line = '0;
     r_free = '0;
     b_free = '0;
+    tag_rsv_r = 1'b0;
+    tag_rsv_b = 1'b0;
+    tag_rsv_r_nxt = 1'b0;
+    tag_rsv_b_nxt = 1'b0;
     dq_free = ($clog2(DQ_DEPTH + 1))'(DQ_DEPTH);
     tag_issue = 1'b0;
     decide_pre = '0;

@@ -51,6 +51,10 @@ module tb_cht_tag_pipe;
   logic                                        rsv_b;
   logic       [DQ_FREE_BITS-1:0]               dq_free;
   logic       [             1:0]               mshr_dq_rsv;
+  logic                                        mshr_r_booked;
+  logic                                        mshr_b_booked;
+  logic                                        mshr_r_call;
+  logic                                        mshr_b_call;
   logic                                        issue;
   logic       [       WB_BITS:0]               wb_free;
   logic                                        rsv_wb;
@@ -100,6 +104,10 @@ module tb_cht_tag_pipe;
       .o_rsv_b          (rsv_b),
       .i_dq_free        (dq_free),
       .i_mshr_dq_rsv    (mshr_dq_rsv),
+      .i_mshr_r_booked  (mshr_r_booked),
+      .i_mshr_b_booked  (mshr_b_booked),
+      .i_mshr_r_call    (mshr_r_call),
+      .i_mshr_b_call    (mshr_b_call),
       .o_issue          (issue),
       .i_wb_free        (wb_free),
       .o_rsv_wb         (rsv_wb),
@@ -604,9 +612,10 @@ module tb_cht_tag_pipe;
     bit b_ok;
     bit wb_ok;
     bit fill_gap;
-    // each count shows the reservations of the previous cycle one cycle late
-    r_ok = r_free > prev_rsv_r;
-    b_ok = b_free > prev_rsv_b;
+    // each count shows the reservations of the previous cycle one cycle late, and target service
+    // may take the last response entry while it calls for one
+    r_ok = int'(r_free) >= int'(prev_rsv_r) + int'(mshr_r_booked) + int'(mshr_r_call) + 1;
+    b_ok = int'(b_free) >= int'(prev_rsv_b) + int'(mshr_b_booked) + int'(mshr_b_call) + 1;
     wb_ok = wb_free > prev_rsv_wb;
     open = (cycle >= release_cycle + int'(SETS)) && salts_valid && !hold &&
         int'(dq_free) >= int'(prev_issue) + int'(mshr_dq_rsv) + 2 && !fill_ago[2];
@@ -652,9 +661,17 @@ module tb_cht_tag_pipe;
       b_free = ($urandom_range(3) == 0) ? '0 : B_FREE_BITS'($urandom_range(BQ_DEPTH, 1));
       dq_free = ($urandom_range(7) == 0) ? '0 : DQ_FREE_BITS'($urandom_range(DQ_DEPTH, 1));
       mshr_dq_rsv = 2'($urandom_range(3) == 0 ? $urandom_range(2, 1) : 0);
+      mshr_r_booked = $urandom_range(3) == 0;
+      mshr_b_booked = !mshr_r_booked && $urandom_range(3) == 0;
+      mshr_r_call = $urandom_range(1) == 0;
+      mshr_b_call = $urandom_range(1) == 0;
       wb_free = ($urandom_range(3) == 0) ? '0 : (WB_BITS + 1)'($urandom_range(WB_ENTRIES, 1));
-      r_free = (prev_rsv_r && r_free == '0) ? R_FREE_BITS'(1) : r_free;
-      b_free = (prev_rsv_b && b_free == '0) ? B_FREE_BITS'(1) : b_free;
+      if (int'(r_free) < int'(prev_rsv_r) + int'(mshr_r_booked)) begin
+        r_free = R_FREE_BITS'(int'(prev_rsv_r) + int'(mshr_r_booked));
+      end
+      if (int'(b_free) < int'(prev_rsv_b) + int'(mshr_b_booked)) begin
+        b_free = B_FREE_BITS'(int'(prev_rsv_b) + int'(mshr_b_booked));
+      end
       dq_free = (prev_issue && dq_free == '0) ? DQ_FREE_BITS'(1) : dq_free;
       wb_free = (prev_rsv_wb && wb_free == '0) ? (WB_BITS + 1)'(1) : wb_free;
     end else begin
@@ -662,6 +679,10 @@ module tb_cht_tag_pipe;
       b_free = B_FREE_BITS'(BQ_DEPTH);
       dq_free = DQ_FREE_BITS'(DQ_DEPTH);
       mshr_dq_rsv = '0;
+      mshr_r_booked = 1'b0;
+      mshr_b_booked = 1'b0;
+      mshr_r_call = 1'b0;
+      mshr_b_call = 1'b0;
       wb_free = (WB_BITS + 1)'(WB_ENTRIES);
     end
     view = decide_valid ? view_of(decide_op) : '0;
