@@ -1048,6 +1048,7 @@ cht_tag_arb   a_fill_progress,       a FILL, REPLAY or NEW op that is ready issu
 cht_tag_arb   a_walk_progress        a WALK that is ready issues within WALK_STARVE_SLOTS + 1 consecutive ready
                                      cycles
 MSHR wrapper  a_dq_depth             the arbiter and target service never book the command queue past its depth
+MSHR wrapper  a_r_depth, a_b_depth   the arbiter and target service never book the R or B queue past its depth
 ============= ====================== ============================================================================
 
 The MSHR checker follows requests by their decisions and pushes alone. It keeps a copy of every entry's requests in
@@ -1092,6 +1093,11 @@ any hit, way or victim can occur at any decision. The following are assumed, eac
 * The command queue drains at most one command a cycle and only when it holds one. The wrapper keeps its count from
   the arbiter's issue register and the file's commands, gives both the same free count, and asserts that the queue is
   never booked past ``DQ_DEPTH`` (``a_dq_depth``).
+* The R and B queues of the upstream port hold any number of entries at reset, left by earlier responses. Each
+  queue frees at most two entries a cycle (a response that leaves and a reservation that returns) and only entries
+  that are held or booked. The wrapper books them from the arbiter's reservation register and the file's service
+  reservation, gives both units the same free count, and asserts that neither queue is booked past ``RQ_LINES`` or
+  ``BQ_DEPTH`` (``a_r_depth``, ``a_b_depth``).
 * Any FILL may be decided FILL_RETRY. The real arbiter then issues the retried FILL only behind an empty slot.
 
 The MSHR properties are checked in two builds of the file. The deep runs (``lines``, ``targets``, ``hazards`` and

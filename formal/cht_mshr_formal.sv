@@ -9,113 +9,127 @@ module cht_mshr_formal
     input logic i_rst_n,
 
     // tag pipeline
-    input logic                                    i_enable,
-    input logic                                    i_walking,
-    input logic                                    i_new_valid,
-    input req_t                                    i_new_req,
-    input logic                                    i_walk_valid,
-    input bank_t                                   i_walk_bank,
-    input index_t                                  i_walk_set,
-    input logic       [ R_FREE_BITS-1:0]           i_r_free,
-    input logic       [ B_FREE_BITS-1:0]           i_b_free,
-    input logic                                    i_dq_drain,
-    input logic       [       WB_BITS:0]           i_wb_free,
-    input logic                                    i_epoch,
-    input index_t     [           R-1:0]           i_set,
-    input tag_meta_t  [           R-1:0][WAYS-1:0] i_meta,
-    input tag_entry_t [        WAYS-1:0]           i_row,
-    input state_row_t [           R-1:0]           i_states,
-    input logic       [           R-1:0][WAYS-1:0] i_hit,
-    input logic                                    i_alloc,
-    input bank_t                                   i_alloc_bank,
-    input way_t                                    i_alloc_way,
-    input logic                                    i_victim_valid,
-    input logic                                    i_victim_dirty,
-    input logic                                    i_fill_retry,
+    input logic                             i_enable,
+    input logic                             i_walking,
+    input logic                             i_new_valid,
+    input req_t                             i_new_req,
+    input logic                             i_walk_valid,
+    input bank_t                            i_walk_bank,
+    input index_t                           i_walk_set,
+    input logic                             i_dq_drain,
+    input logic       [WB_BITS:0]           i_wb_free,
+    input logic                             i_epoch,
+    input index_t     [    R-1:0]           i_set,
+    input tag_meta_t  [    R-1:0][WAYS-1:0] i_meta,
+    input tag_entry_t [ WAYS-1:0]           i_row,
+    input state_row_t [    R-1:0]           i_states,
+    input logic       [    R-1:0][WAYS-1:0] i_hit,
+    input logic                             i_alloc,
+    input bank_t                            i_alloc_bank,
+    input way_t                             i_alloc_way,
+    input logic                             i_victim_valid,
+    input logic                             i_victim_dirty,
+    input logic                             i_fill_retry,
 
     // data path
-    input logic                          i_m_arready,
-    input logic                          i_fill_done_valid,
-    input mshr_idx_t                     i_fill_done_entry,
-    input logic                          i_fill_done_err,
-    input logic                          i_fb_release_valid,
-    input mshr_idx_t                     i_fb_release_entry,
-    input logic                          i_wb_set_valid,
-    input wb_idx_t                       i_wb_set_idx,
-    input line_addr_t                    i_wb_set_line,
-    input logic                          i_wb_clr_valid,
-    input wb_idx_t                       i_wb_clr_idx,
-    input logic       [  WB_ENTRIES-1:0] i_wb_line_valid,
-    input line_addr_t [  WB_ENTRIES-1:0] i_wb_line,
-    input logic       [ R_FREE_BITS-1:0] i_mshr_r_free,
-    input logic       [ B_FREE_BITS-1:0] i_mshr_b_free
+    input logic                        i_m_arready,
+    input logic                        i_fill_done_valid,
+    input mshr_idx_t                   i_fill_done_entry,
+    input logic                        i_fill_done_err,
+    input logic                        i_fb_release_valid,
+    input mshr_idx_t                   i_fb_release_entry,
+    input logic                        i_wb_set_valid,
+    input wb_idx_t                     i_wb_set_idx,
+    input line_addr_t                  i_wb_set_line,
+    input logic                        i_wb_clr_valid,
+    input wb_idx_t                     i_wb_clr_idx,
+    input logic       [WB_ENTRIES-1:0] i_wb_line_valid,
+    input line_addr_t [WB_ENTRIES-1:0] i_wb_line,
+
+    // upstream response queues
+    input logic [R_FREE_BITS-1:0] i_r_held,
+    input logic [B_FREE_BITS-1:0] i_b_held,
+    input logic [            1:0] i_r_release,
+    input logic [            1:0] i_b_release
 );
 
-  logic                                    started_r = 1'b0;
+  logic                                      started_r = 1'b0;
 
   // arbiter
-  logic                                    new_issue;
-  logic                                    fill_valid;
-  mshr_op_t                                fill_op;
-  logic                                    fill_issue;
-  logic                                    replay_valid;
-  mshr_op_t                                replay_op;
-  logic                                    replay_is_probe;
-  logic                                    replay_issue;
-  logic                                    walk_issue;
-  logic                                    grant;
-  op_t                                     issue_op;
-  logic                                    issue;
-  logic                                    rsv_r;
-  logic                                    rsv_b;
-  logic                                    rsv_wb;
+  logic                                      new_issue;
+  logic                                      fill_valid;
+  mshr_op_t                                  fill_op;
+  logic                                      fill_issue;
+  logic                                      replay_valid;
+  mshr_op_t                                  replay_op;
+  logic                                      replay_is_probe;
+  logic                                      replay_issue;
+  logic                                      walk_issue;
+  logic                                      grant;
+  op_t                                       issue_op;
+  logic                                      issue;
+  logic                                      rsv_r;
+  logic                                      rsv_b;
+  logic                                      rsv_wb;
 
   // pipeline registers up to the decide stage
-  logic                                    hash_valid_r;
-  op_t                                     hash_op_r;
-  logic                                    read_valid_r;
-  op_t                                     read_op_r;
-  logic                                    compare_valid_r;
-  op_t                                     compare_op_r;
-  logic                                    decide_valid_r;
-  op_t                                     decide_op_r;
+  logic                                      hash_valid_r;
+  op_t                                       hash_op_r;
+  logic                                      read_valid_r;
+  op_t                                       read_op_r;
+  logic                                      compare_valid_r;
+  op_t                                       compare_op_r;
+  logic                                      decide_valid_r;
+  op_t                                       decide_op_r;
 
   // decide stage
-  mshr_view_t                              view;
-  dec_t                                    dec_nxt;
-  dec_class_t                              decide_class;
-  logic                                    tag_we;
-  tag_entry_t [      WAYS-1:0]             tag_row;
-  tag_entry_t                              tag_entry;
-  logic                                    state_we;
-  state_row_t                              state_row;
-  logic                                    inc_valid;
-  owner_t                                  inc_owner;
-  logic       [   DOMAINS-1:0][WAY_BITS:0] dec_count;
+  mshr_view_t                                view;
+  dec_t                                      dec_nxt;
+  dec_class_t                                decide_class;
+  logic                                      tag_we;
+  tag_entry_t [        WAYS-1:0]             tag_row;
+  tag_entry_t                                tag_entry;
+  logic                                      state_we;
+  state_row_t                                state_row;
+  logic                                      inc_valid;
+  owner_t                                    inc_owner;
+  logic       [     DOMAINS-1:0][WAY_BITS:0] dec_count;
 
   // MSHR outputs
-  logic                                    arvalid;
-  logic       [   ID_BITS-1:0]             arid;
-  logic       [   PA_BITS-1:0]             araddr;
-  logic       [           7:0]             arlen;
-  logic       [           2:0]             arsize;
-  logic       [           1:0]             arburst;
-  logic                                    mshr_rsv_r;
-  logic                                    mshr_rsv_b;
-  logic       [             1:0]           mshr_dq_rsv;
-  logic                                    mcmd_valid;
-  mcmd_t                                   mcmd;
-  logic                                    release_valid;
-  owner_t                                  release_domain;
+  logic                                      arvalid;
+  logic       [     ID_BITS-1:0]             arid;
+  logic       [     PA_BITS-1:0]             araddr;
+  logic       [             7:0]             arlen;
+  logic       [             2:0]             arsize;
+  logic       [             1:0]             arburst;
+  logic                                      mshr_rsv_r;
+  logic                                      mshr_rsv_b;
+  logic                                      mshr_r_booked;
+  logic                                      mshr_b_booked;
+  logic                                      mshr_r_call;
+  logic                                      mshr_b_call;
+  logic       [             1:0]             mshr_dq_rsv;
+  logic                                      mcmd_valid;
+  mcmd_t                                     mcmd;
+  logic                                      release_valid;
+  owner_t                                    release_domain;
 
   // admission
-  logic       [QUOTA_BITS-1:0]             admitted_r;
-  logic                                    returned;
+  logic       [  QUOTA_BITS-1:0]             admitted_r;
+  logic                                      returned;
 
   // command queue
-  logic       [  DQ_FREE_BITS:0]           dq_used_r;
-  logic       [  DQ_FREE_BITS:0]           dq_used_nxt;
-  logic       [DQ_FREE_BITS-1:0]           dq_free;
+  logic       [  DQ_FREE_BITS:0]             dq_used_r;
+  logic       [  DQ_FREE_BITS:0]             dq_used_nxt;
+  logic       [DQ_FREE_BITS-1:0]             dq_free;
+
+  // response queues
+  logic       [   R_FREE_BITS:0]             r_used_r;
+  logic       [   R_FREE_BITS:0]             r_used_nxt;
+  logic       [ R_FREE_BITS-1:0]             r_free;
+  logic       [   B_FREE_BITS:0]             b_used_r;
+  logic       [   B_FREE_BITS:0]             b_used_nxt;
+  logic       [ B_FREE_BITS-1:0]             b_free;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
@@ -184,6 +198,49 @@ module cht_mshr_formal
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dq_used_nxt <= (DQ_FREE_BITS + 1)'(DQ_DEPTH));
 
+  // The R and B queues of the upstream port are booked by the reservation registers of the arbiter
+  // and target service, and free entries as responses leave and unused reservations return. Both
+  // units read the one free count of each queue, which takes bookings and releases at the next
+  // edge, and neither queue may be booked past its depth.
+  assign r_used_nxt = r_used_r + (R_FREE_BITS + 1)'(rsv_r) + (R_FREE_BITS + 1)'(mshr_rsv_r) -
+      (R_FREE_BITS + 1)'(i_r_release);
+  assign b_used_nxt = b_used_r + (B_FREE_BITS + 1)'(rsv_b) + (B_FREE_BITS + 1)'(mshr_rsv_b) -
+      (B_FREE_BITS + 1)'(i_b_release);
+  assign r_free = R_FREE_BITS'((R_FREE_BITS + 1)'(RQ_LINES) - r_used_r);
+  assign b_free = B_FREE_BITS'((B_FREE_BITS + 1)'(BQ_DEPTH) - b_used_r);
+
+  // Reset loads any occupancy, standing for responses of earlier requests that have not left yet,
+  // so short runs also start with little space.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_used_r <= (R_FREE_BITS + 1)'(i_r_held);
+      b_used_r <= (B_FREE_BITS + 1)'(i_b_held);
+    end else begin
+      r_used_r <= r_used_nxt;
+      b_used_r <= b_used_nxt;
+    end
+  end
+
+  m_r_held :
+  assume property (@(posedge i_clk) i_r_held <= R_FREE_BITS'(RQ_LINES));
+  m_b_held :
+  assume property (@(posedge i_clk) i_b_held <= B_FREE_BITS'(BQ_DEPTH));
+
+  // The port sends at most one response and returns at most one reservation a cycle per queue, and
+  // frees only entries that are held or booked.
+  m_r_release :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_r_release <= 2'd2) && ((R_FREE_BITS + 1)'(i_r_release) <= r_used_r));
+  m_b_release :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_b_release <= 2'd2) && ((B_FREE_BITS + 1)'(i_b_release) <= b_used_r));
+  a_r_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_used_nxt <= (R_FREE_BITS + 1)'(RQ_LINES));
+  a_b_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_used_nxt <= (B_FREE_BITS + 1)'(BQ_DEPTH));
+
   // The real arbiter, pipeline registers and decision logic are used. The tag and state arrays,
   // the compare, the hashes and the allocator are replaced by free inputs, so any hit, way or
   // victim can occur at any decision.
@@ -204,10 +261,14 @@ module cht_mshr_formal
       .o_replay_issue   (replay_issue),
       .i_walk_valid     (i_walk_valid),
       .o_walk_issue     (walk_issue),
-      .i_r_free         (i_r_free),
-      .i_b_free         (i_b_free),
+      .i_r_free         (r_free),
+      .i_b_free         (b_free),
       .i_dq_free        (dq_free),
       .i_mshr_dq_rsv    (mshr_dq_rsv),
+      .i_mshr_r_booked  (mshr_r_booked),
+      .i_mshr_b_booked  (mshr_b_booked),
+      .i_mshr_r_call    (mshr_r_call),
+      .i_mshr_b_call    (mshr_b_call),
       .i_wb_free        (i_wb_free),
       .o_grant          (grant),
       .o_issue          (issue),
@@ -286,8 +347,8 @@ module cht_mshr_formal
       walk_old[w] = i_states[decide_op_r.walk_bank].valid[w] &&
           (i_meta[decide_op_r.walk_bank][w].epoch != i_epoch);
     end
-    walk_dirty = walk_old & i_states[decide_op_r.walk_bank].dirty;
-    walk_inval = (walk_old & ~walk_dirty) | (walk_dirty & (~walk_dirty + 1'b1));
+    walk_dirty    = walk_old & i_states[decide_op_r.walk_bank].dirty;
+    walk_inval    = (walk_old & ~walk_dirty) | (walk_dirty & (~walk_dirty + 1'b1));
 
     pre           = '0;
     pre.valid     = decide_valid_r;
@@ -337,7 +398,7 @@ module cht_mshr_formal
         pre.walk_clean   = ((walk_dirty & (walk_dirty - 1'b1)) == '0);
         pre.victim       = i_row[first_way(walk_dirty)];
       end
-      default: pre.kind = DEC_NONE;
+      default:   pre.kind = DEC_NONE;
     endcase
   end
 
@@ -346,8 +407,14 @@ module cht_mshr_formal
           new_error: (decide_op_r.op == OP_NEW) && decide_op_r.req.is_error,
           new_fresh: (decide_op_r.op == OP_NEW) && !decide_op_r.req.is_error,
           lookup_hit: (decide_op_r.op inside {OP_NEW, OP_REPLAY}) && pre.hit,
-          lookup_miss: (decide_op_r.op inside {OP_NEW, OP_REPLAY}) && !pre.hit &&
-              !((decide_op_r.op == OP_NEW) && decide_op_r.req.is_error)
+          lookup_miss:
+          (
+          decide_op_r.op inside {OP_NEW, OP_REPLAY}
+          ) && !
+          pre.hit
+          && !(
+          (decide_op_r.op == OP_NEW) && decide_op_r.req.is_error
+          )
       };
 
   cht_tag_decide u_decide (
@@ -411,10 +478,16 @@ module cht_mshr_formal
       .i_wb_clr_idx      (i_wb_clr_idx),
       .i_wb_line_valid   (i_wb_line_valid),
       .i_wb_line         (i_wb_line),
-      .i_r_free          (i_mshr_r_free),
-      .i_b_free          (i_mshr_b_free),
+      .i_r_free          (r_free),
+      .i_b_free          (b_free),
+      .i_tag_rsv_r       (rsv_r),
+      .i_tag_rsv_b       (rsv_b),
       .o_rsv_r           (mshr_rsv_r),
       .o_rsv_b           (mshr_rsv_b),
+      .o_r_booked        (mshr_r_booked),
+      .o_b_booked        (mshr_b_booked),
+      .o_r_call          (mshr_r_call),
+      .o_b_call          (mshr_b_call),
       .i_dq_free         (dq_free),
       .i_tag_issue       (issue),
       .o_dq_rsv          (mshr_dq_rsv),
