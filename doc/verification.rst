@@ -184,27 +184,24 @@ change in test speed or in the coverage file written.
 Times
 ~~~~~
 
-A ``.ci/run`` of this revision, in a clean clone with an empty ``HOME`` on the 8-core development machine, took
-1,674 s (28 minutes) and 12,287 s of CPU time, with every step passing. Other jobs shared the machine now and then.
+A ``.ci/run`` of this revision (0b7d69f), in a clean clone with an empty ``HOME`` on the 8-core development machine,
+took 2,571 s (43 minutes) and 15,832 s of CPU time, with every step passing. A synthesis, four unit checks, two layouts
+and the gate-level run shared the machine.
 
 =========== ====== ======== ========== =====================================================================
 Step        Result Wall (s) CPU (s)    Note
 =========== ====== ======== ========== =====================================================================
-lint        pass   27       66
-elab        pass   16       60
-test        pass   1,625    7,089      the listed known issues reported as KNOWN
-coverage    pass   46       45         lines 99.8%, branches 96.8%, no cover point missed
-formal      pass   533      392        12 runs
-mutants     pass   1,193    4,628      27 killed, M20 equivalent, M10 and M34 waived
+lint        pass   30       67
+elab        pass   16       54
+test        pass   2,520    7,877      ``perf_miss`` reported as KNOWN at the five builds
+coverage    pass   49       48         lines 99.7%, branches 97.1%, no cover point missed
+formal      pass   1,829    2,724      16 runs, the MSHR runs to depth 18 and 13 taking 2,043 s of wall time
+mutants     pass   1,912    5,062      27 killed, M20 equivalent, M10 and M34 waived
 =========== ====== ======== ========== =====================================================================
 
-A run of the commit before, with the priming probability still one test (``prprime``), took 2,263 s on a busier
-machine and failed on that test, stopped at the 900 s limit of a test, and on coverage, which missed its data.
-
-The three tests that replace ``prprime`` took 171 s, 206 s and 281 s with coverage at the default build, where the
-single test took 849 s and 901 s in the two runs before. On 2 cores the same CPU time gives about 102 minutes, to which
-the longest step adds its tail, so a 2-core run is expected to take a little under two hours. That figure is an
-estimate and was not measured.
+On 2 cores the same CPU time gives about 132 minutes, over the two-hour limit of a CI run. That figure is an estimate
+and was not measured. The MSHR proofs, which now run to the depths that reach an entry's reuse, and the mutant runs
+take most of the growth.
 
 Gate-level simulation
 ---------------------
