@@ -58,17 +58,45 @@ A read beat carries its whole 32-byte half of the line on all 256 bits, whatever
 of its half whose WSTRB bits are set. WSTRB is used as given, so a master issuing a narrow write must set only the
 strobes of its bytes.
 
-Every other request is erroneous: a FIXED burst, WRAP with AxLEN 0, AxLEN above 1, AxLEN 1 with AxSIZE below 5, INCR of two
-beats starting in the upper half, and a domain at or above ``DOMAINS``. An erroneous request completes with SLVERR and
-touches neither the cache nor memory. A read returns ``AxLEN + 1`` beats of zero data with SLVERR and RLAST on the last. A
-write accepts all ``AxLEN + 1`` W beats, drops them, and returns BRESP SLVERR after the last.
+Every other request is erroneous: a FIXED burst, WRAP with AxLEN 0, AxLEN above 1, AxLEN 1 with AxSIZE below 5, INCR of
+two beats starting in the upper half, and a domain at or above ``DOMAINS``. An erroneous request touches neither the
+cache nor memory. An erroneous write accepts all ``AxLEN + 1`` W beats and drops them.
 
 AxLOCK is ignored: an exclusive request is served as a normal access and answered OKAY, which tells the master that
-exclusive access is not supported. The block never returns EXOKAY. RRESP and BRESP are OKAY for a request served from the
-cache or from memory, and SLVERR when the memory answered its line fill with SLVERR or DECERR.
+exclusive access is not supported.
 
-Write data follows AW order, as AXI4 requires. WREADY stays low until the AW of the write it belongs to has been
-accepted.
+Responses
+~~~~~~~~~
+
+A read returns ``AxLEN + 1`` beats with RLAST on the last, and every beat of one read carries the same RRESP. A write
+returns its B response after its last W beat has been accepted. The block returns only OKAY and SLVERR.
+
+============================================ ========= ==========================================
+Request                                      Response  RDATA of each beat
+============================================ ========= ==========================================
+legal, served from the cache or from memory  OKAY      the half of the line that the beat carries
+legal, one of the requests of a failed fill  SLVERR    zero
+erroneous                                    SLVERR    zero
+============================================ ========= ==========================================
+
+Requests to a line that look it up while a miss of that line is open can merge with the miss, and are then served from
+the line it fetches. A memory read answered with SLVERR or DECERR on either beat is a failed fill. Its requests are the
+request whose miss issued the read and the requests merged with that miss, at most four in all, of any IDs, domains and
+directions. Every one of them completes with SLVERR, in the order of its ID, and none of these responses leaves before
+the last beat of the failed read has arrived. A write among them is dropped and counts as never performed. The failed
+fill installs nothing.
+
+Which requests merge is not visible at the ports, because a request merges only when its lookup finds the miss holding
+fewer than four requests and not yet done answering them. A request to the line accepted before the last SLVERR response
+of a failed fill has been taken may therefore be one of its requests or not. A request accepted after that response is
+never one of them. Every other request to the line is served as if the failed read had not been made, and a lookup after
+the failed fill misses.
+
+The BRESP of a legal write depends only on the line fill it may need, never on a memory write. A write served without
+installing the line (see Domains) and the writes merged with it are answered before the line is written to memory, so
+their BRESP is OKAY whatever memory answers to that write. A writeback answered with SLVERR or DECERR loses the data it
+carried, because the block keeps no copy, and the next fill of the line returns what memory holds. The loss is reported
+only through ``IRQ_STATUS.WB_ERROR`` and ``WB_ERR_ADDR`` (see Downstream port).
 
 Ordering
 ~~~~~~~~
@@ -91,10 +119,10 @@ there, so other IDs' responses do not hold back its first beat. Once RVALID or B
 channel stay unchanged until the beat is taken.
 
 Request order is the order of the AR or AW handshakes, and the ID is the full 8-bit AxID. A read that follows the B
-response of a write to the same line returns that write's data. Two requests to one line from the same direction and ID
-are performed in arrival order. A read and a write to one line that are both outstanding may be performed in either
-order. Two writes to one line that are both outstanding may be performed in either order, and the bytes that both set
-come from the one performed last.
+response of a write to the same line returns that write's data, unless a writeback of the line has failed in between
+(see Responses). Two requests to one line from the same direction and ID are performed in arrival order. A read and a
+write to one line that are both outstanding may be performed in either order. Two writes to one line that are both
+outstanding may be performed in either order, and the bytes that both set come from the one performed last.
 
 The block tracks outstanding IDs in a table per direction. An ID is outstanding from the admission of its first request
 until its last response has left. Each domain has its own partition of ``ORDER_IDS`` entries per direction, and
@@ -113,10 +141,6 @@ waits at the head of its queue, and the other domains are admitted as usual. An 
 have been admitted and whose responses have not yet entered the R or B queue, so it is never freed between a request's
 admission and its lookup. It is freed when that count reaches zero, and a request of the same ID admitted in that cycle
 keeps it.
-
-The port does not accept a request whose direction and ID match a request still waiting for admission in another
-queue. Each domain has a queue per direction, and so do erroneous requests. The request waits on its channel until the
-earlier one has been admitted.
 
 Flow control
 ~~~~~~~~~~~~
@@ -143,11 +167,32 @@ and the rest wait in their queue (two entries per direction). Their queues take 
 An erroneous request keeps its place behind earlier requests of its ID, of any domain, and its SLVERR response follows
 theirs.
 
-AXI4 has no flow control per domain. When the head request of one domain's queue is full, that channel stalls for every
-domain until the queue drains. Requesters are expected to bound their outstanding requests, as cores do. The isolation
-figures in the README are measured under that assumption. For the same reason, domains that share the AR channel and
-keep more requests outstanding than their queues hold are not always ready, and their admissions follow the channel's
-order rather than their weights.
+Outside reset and initialization (see Clock and reset), ARREADY, AWREADY and WREADY are high exactly under the
+conditions below. AWREADY and ARREADY are formed for the request on the channel, from its ID, its domain and whether it
+is erroneous, so they have no meaning while VALID is low.
+
+========= ==============================================================================================================
+Output    High when
+========= ==============================================================================================================
+ARREADY   the request's queue has a free entry, and no read of the same ID waits for admission in another read queue
+AWREADY   the request's queue has a free entry, no write of the same ID waits for admission in another write queue,
+          fewer than four accepted writes expect W beats, and the write is erroneous or a write data slot is free
+WREADY    an accepted write expects W beats
+========= ==============================================================================================================
+
+The request's queue is that of its domain and direction, or that of the erroneous requests of its direction. A request
+leaves its queue when it is admitted. A write expects W beats from the cycle after its AW handshake until its WLAST beat
+has been taken, and the writes take their beats in AW order. The write data buffer has ``MSHRS`` slots (32 in the
+default build). A legal write takes one at its AW handshake and frees it once its data has been merged, at the latest in
+the cycle in which its B response is queued. Every condition is taken from the state at the start of the cycle, so a
+queue entry, W order place or slot freed in a cycle can be taken from the next. MSHR tokens, MSHR entries, order-table
+entries and response space act on the channels only by keeping requests in their queues.
+
+AXI4 has no flow control per domain, so a request whose queue is full holds its channel for every domain until the queue
+drains. Requesters are expected to bound their outstanding requests, as cores do. The isolation figures in the README
+are measured under that assumption. For the same reason, domains that share the AR channel and keep more requests
+outstanding than their queues hold are not always ready, and their admissions follow the channel's order rather than
+their weights.
 
 Timing
 ~~~~~~
@@ -183,9 +228,9 @@ re-key walker, or when a miss of a domain that cannot allocate wrote the line. A
 every strobe set allocates without reading memory. The block never has a read and a write of the same line outstanding
 downstream at once, and never two writes of one line, so memory may order reads and writes freely.
 
-A line fill answered with SLVERR or DECERR on either beat installs nothing, and the requests waiting for that line
-complete with SLVERR (write data dropped). A writeback answered with SLVERR or DECERR loses that line's data. Its address
-is captured in ``WB_ERR_ADDR`` if ``IRQ_STATUS.WB_ERROR`` was clear, and ``WB_ERROR`` is set.
+A line fill answered with SLVERR or DECERR on either beat fails (see Responses). When a writeback is answered with
+SLVERR or DECERR, its address is captured in ``WB_ERR_ADDR`` if ``IRQ_STATUS.WB_ERROR`` was clear, and ``WB_ERROR`` is
+set.
 
 TRNG port
 ---------
@@ -210,18 +255,32 @@ A line address ``A`` (bits 47:6 of the byte address) is ``{tag, index}`` with ``
 Line ``A`` can sit in bank ``i`` only at set ``H(tag, ks[i]) ^ salt_right[i] ^ index``, with the salts of the epoch it
 was installed in. ``H`` and the key stream ``ks`` are defined in :doc:`microarchitecture` (section Salted placement).
 A miss installs the line in one of the R candidates, chosen by the candidate-choice LFSR, within the ways its domain may
-use. Inside a set an invalid way is used first, otherwise tree-PLRU chooses.
+use. Inside a set the lowest-numbered invalid way is used first, otherwise tree-PLRU chooses.
 
 Domains
 -------
 
-Each domain has a way mask, an occupancy cap, an MSHR quota and an admission weight. A line that a miss finds under
-the old salts during a walk keeps its owner, and is installed under the new salts within that owner's way mask and cap. A line is owned by the domain whose
-miss installed it, and a hit from any domain is served from it. A miss of domain ``d`` installs only in ways of
-``WAY_MASK[d]``. While ``OCCUPANCY[d] < OCC_CAP[d]`` it uses the chosen candidate. At the cap it replaces one of its own
-lines, in the chosen candidate if that set holds one, otherwise in the next candidate in bank rotation that does. When
-no way can be used the request is served without installing the line: a read returns the data, and written data goes
-to memory. With disjoint way masks no domain evicts another's lines.
+Each domain has a way mask, an occupancy cap, an MSHR quota and an admission weight. A line is owned by the domain whose
+miss installed it, and a hit from any domain is served from it. A line that a miss finds under the old salts during a
+walk keeps its owner, and is installed under the new salts within that owner's way mask and cap.
+
+A miss of domain ``d`` installs only in ways of ``WAY_MASK[d]``. Its own lines are the valid lines in those ways that
+``d`` owns, including lines of the old salts that the walk has not yet reached. The domain is at its cap when the lines
+it owns, counting every line installed or removed ahead of this install, number ``OCC_CAP[d]`` or more. The candidates
+are searched from the chosen bank ``b`` upward, wrapping after bank ``R - 1`` (``b``, ``b + 1``, ... ``R - 1``, ``0``,
+... ``b - 1``).
+
+============= ======================================================== =================================================
+Domain ``d``  Set                                                      Way
+============= ======================================================== =================================================
+below its cap the chosen candidate                                     as in Placement, within ``WAY_MASK[d]``
+at its cap    the first candidate in search order whose set holds an   tree-PLRU among the own lines of that set
+              own line
+============= ======================================================== =================================================
+
+A domain at its cap never takes an invalid way. When ``WAY_MASK[d]`` is zero, or ``d`` is at its cap and none of the
+``R`` candidate sets holds an own line, the request is served without installing the line: a read returns the data, and
+written data goes to memory. With disjoint way masks no domain evicts another's lines.
 
 Re-key
 ------
