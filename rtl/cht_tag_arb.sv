@@ -48,6 +48,7 @@ module cht_tag_arb
   logic                   b_ok;
   logic                   slot_open;
   logic                   new_ok;
+  logic                   fill_room;
   logic                   fill_ok;
   logic                   replay_ok;
   logic                   walk_ok;
@@ -87,10 +88,9 @@ module cht_tag_arb
 
   // A retried fill goes only into a slot behind an empty one, where no op ahead writes its rows.
   // Behind a grant its slot is left empty, not given to another op, so the fill goes next.
-  assign fill_ok = i_fill_valid && (i_wb_free > (WB_BITS + 1)'(rsv_wb_r)) &&
-      (!i_fill_retried || !issue_r);
-  assign fill_wait = i_fill_valid && (i_wb_free > (WB_BITS + 1)'(rsv_wb_r)) && i_fill_retried &&
-      issue_r;
+  assign fill_room = i_fill_valid && (i_wb_free > (WB_BITS + 1)'(rsv_wb_r));
+  assign fill_ok = fill_room && (!i_fill_retried || !issue_r);
+  assign fill_wait = fill_room && i_fill_retried && issue_r;
 
   // priority
   always_comb begin
