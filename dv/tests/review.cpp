@@ -1,56 +1,24 @@
 #include <algorithm>
 #include <map>
-#include <set>
 #include <string>
 #include <vector>
 
+#include "line_groups.h"
 #include "test_util.h"
 
 using namespace cht;
 
 namespace {
 
-// Lines whose candidate sets equal the anchor's in banks 0 .. k-1. The hash is linear in the
-// tag, so the tags differ from the anchor's by the null space of the stacked matrices
-// (H_i ^ H_0), and the index follows from bank 0.
+// Lines whose candidate sets equal the anchor's in banks 0 .. k-1. The tags differ from the
+// anchor's by the shared-set null space, and the index follows from bank 0.
 std::vector<uint64_t> group_lines(Harness& h, const SaltSet& ss, const Geometry& g, uint64_t anchor, size_t want,
                                   int& banks) {
   unsigned tags = g.tag_bits;
   int k = 1;
   while (k < int(g.r) && g.index_bits * unsigned(k) + 7 <= tags) k++;
   banks = k;
-  std::vector<uint64_t> rows;
-  for (int i = 1; i < k; i++)
-    for (unsigned bit = 0; bit < g.index_bits; bit++) {
-      uint64_t row = 0;
-      for (unsigned j = 0; j < tags; j++) {
-        uint32_t c = toeplitz(uint64_t(1) << j, ss.bank[size_t(i)].ks, g) ^ toeplitz(uint64_t(1) << j, ss.bank[0].ks, g);
-        if ((c >> bit) & 1) row |= uint64_t(1) << j;
-      }
-      rows.push_back(row);
-    }
-  std::vector<unsigned> pivot;
-  size_t r = 0;
-  for (unsigned c = 0; c < tags && r < rows.size(); c++) {
-    size_t p = r;
-    while (p < rows.size() && !((rows[p] >> c) & 1)) p++;
-    if (p == rows.size()) continue;
-    std::swap(rows[p], rows[r]);
-    for (size_t q = 0; q < rows.size(); q++)
-      if (q != r && ((rows[q] >> c) & 1)) rows[q] ^= rows[r];
-    pivot.push_back(c);
-    r++;
-  }
-  rows.resize(r);
-  std::vector<uint64_t> basis;
-  std::set<unsigned> pivots(pivot.begin(), pivot.end());
-  for (unsigned f = 0; f < tags; f++) {
-    if (pivots.count(f)) continue;
-    uint64_t v = uint64_t(1) << f;
-    for (size_t i = 0; i < rows.size(); i++)
-      if ((rows[i] >> f) & 1) v |= uint64_t(1) << pivot[i];
-    basis.push_back(v);
-  }
+  const std::vector<uint64_t> basis = shared_set_basis(ss, g, k);
   std::vector<uint64_t> out;
   uint64_t ta = g.tag_of(anchor);
   auto sets = candidate_sets(anchor, ss, g);
