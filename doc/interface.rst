@@ -384,7 +384,8 @@ salts cannot be read.
 
 Per-domain registers exist for ``d < DOMAINS``. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
 Configuration written under traffic applies to requests decided from the second cycle after the write's access phase.
-This holds for MSHR_QUOTA and WEIGHT as well, which admission takes from registered copies.
+This holds for MSHR_QUOTA and WEIGHT as well, which admission takes from registered copies. A new OCC_CAP applies to
+installs decided from the third cycle.
 Lowering a quota below the entries in use blocks that domain's admission until enough complete. A request counts once
 in HIT_COUNT or MISS_COUNT, at its first lookup. Erroneous requests count in neither. OCCUPANCY and MSHR_IN_USE read
 the value of the cycle before the access phase. The C header ``sw/cht_llc_regs.h`` gives these offsets and fields.
