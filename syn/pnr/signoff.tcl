@@ -32,8 +32,8 @@ foreach corner $::env(CORNERS) {
   report_checks -scenes $corner -path_delay min -group_path_count 20 -format summary >> $paths
 }
 
-# Clock tree insertion delay per corner, to compare with the latency that unit.sdc gives the
-# ports. It is a record only, so a failure to report is written to the file and not raised.
+# Clock tree insertion delay per corner. It is a record only, so a failure to report is written
+# to the file and not raised.
 close [open $::env(REPORTS_DIR)/6_clock_latency.rpt w]
 foreach corner $::env(CORNERS) {
   set latency [open $::env(REPORTS_DIR)/6_clock_latency.rpt a]

@@ -8,26 +8,35 @@ set chip_inputs [get_ports -quiet {i_s_* i_m_* i_apb_* i_trng_*}]
 set chip_outputs [get_ports -quiet {o_s_* o_m_* o_apb_* o_trng_* o_irq}]
 
 # In the slice every unit hangs on one balanced clock tree, so a neighbouring unit launches and
-# captures at the insertion delay that this unit's own tree reaches. The ports are timed against
-# a virtual clock with that latency. The core clock carries the same latency until the tree is
-# built, when its propagated latency replaces it. The values are the insertion delays at the
-# slow corner that clock tree synthesis is expected to reach for each unit's sinks and area.
-set insertion_delay [dict create \
-  cht_up_port 250 \
-  cht_tag_pipe 250 \
-  cht_mshr 250 \
-  cht_data_path 350 \
-  cht_salt_mgr 150 \
-  cht_apb_regs 150]
-create_clock -name unit_clock -period $clock_period
-set_clock_latency [dict get $insertion_delay $unit] [get_clocks {core_clock unit_clock}]
+# captures when this unit's own registers are clocked. Every port is therefore timed from the clock
+# arrival at one register of the unit (-reference_pin). Before the tree is built every clock is
+# ideal at zero latency, and afterwards the arrival follows the unit's own tree at each corner. A
+# virtual clock with a set latency would not, because clock tree synthesis propagates every clock
+# and a propagated virtual clock has no latency.
+
+# the register with the lowest name, RAM macros left out since their clock pins sit apart
+proc reference_pin {} {
+  set named {}
+  foreach pin [all_registers -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if {![string match fake* [get_property $cell ref_name]]} {
+      lappend named [list [get_full_name $pin] $pin]
+    }
+  }
+  if {![llength $named]} {
+    error "no register to time the ports from"
+  }
+  return [lindex [lsort -index 0 $named] 0 1]
+}
+set reference [reference_pin]
+set timing [list -clock core_clock -reference_pin $reference]
 
 # ports of the slice carry the chip constraints, since the interconnect and
 # memory controller launch and capture on the same clock
-set_input_delay -clock unit_clock -max [expr {0.30 * $clock_period}] $chip_inputs
-set_input_delay -clock unit_clock -min [expr {0.05 * $clock_period}] $chip_inputs
-set_output_delay -clock unit_clock -max [expr {0.30 * $clock_period}] $chip_outputs
-set_output_delay -clock unit_clock -min [expr {0.05 * $clock_period}] $chip_outputs
+set_input_delay {*}$timing -max [expr {0.30 * $clock_period}] $chip_inputs
+set_input_delay {*}$timing -min [expr {0.05 * $clock_period}] $chip_inputs
+set_output_delay {*}$timing -max [expr {0.30 * $clock_period}] $chip_outputs
+set_output_delay {*}$timing -min [expr {0.05 * $clock_period}] $chip_outputs
 
 # Every unit holds its outputs for 50 ps after the clock edge and relies on
 # its inputs for as long, which a register's clock-to-output and the clock
@@ -56,11 +65,11 @@ foreach group $cht_unit_ports($unit) {
   }
   set budget [expr {round($share * $clock_period)}]
   if {$direction eq "input"} {
-    set_input_delay -clock unit_clock -max $budget $ports
-    set_input_delay -clock unit_clock -min $unit_hold $ports
+    set_input_delay {*}$timing -max $budget $ports
+    set_input_delay {*}$timing -min $unit_hold $ports
   } else {
-    set_output_delay -clock unit_clock -max $budget $ports
-    set_output_delay -clock unit_clock -min [expr {-$unit_hold}] $ports
+    set_output_delay {*}$timing -max $budget $ports
+    set_output_delay {*}$timing -min [expr {-$unit_hold}] $ports
   }
 }
 
