@@ -963,22 +963,12 @@ A chain port of ``cht_tag_pipe`` sits at a third of the period on its inputs (1,
 receiving unit) and at two thirds on its grants (694 ps output delay). The other units see the mirror image. For hold,
 every unit must keep its outputs stable for 50 ps after the clock edge and may rely on its inputs for as long.
 
-Every unit of the slice hangs on one balanced clock tree, so the neighbouring units launch and capture at the insertion
-delay that the unit's own tree reaches, not at the clock pin. The port delays are therefore taken against a virtual
-clock with that latency, and the unit's clock carries the same latency until clock tree synthesis replaces it with the
-propagated one. The values are the insertion delays at the slow corner that clock tree synthesis is expected to reach
-for each unit's sinks and area, and each layout records the latency its tree reached in ``6_clock_latency.rpt``.
-
-============== ================
-Unit           Clock latency
-============== ================
-cht_up_port    250 ps
-cht_tag_pipe   250 ps
-cht_mshr       250 ps
-cht_data_path  350 ps
-cht_salt_mgr   150 ps
-cht_apb_regs   150 ps
-============== ================
+Every unit of the slice hangs on one balanced clock tree, so the neighbouring units launch and capture when the unit's
+own registers are clocked, not at the clock pin. Every port delay is therefore given from the clock arrival at one
+register of the unit (``-reference_pin``), the flip-flop with the lowest instance name. Before clock tree synthesis every
+clock is ideal at zero latency. Afterwards the reference follows the unit's own tree at each corner, so the port budgets
+keep their meaning at both corners. A virtual clock with a set latency cannot serve, because clock tree synthesis
+propagates every clock, and a propagated virtual clock has no latency. Each layout records the latency of its tree in ``6_clock_latency.rpt``.
 
 The macros of ``cht_data_path`` are placed by hand (``syn/pnr/data_path_macros.tcl``) on a 438 by 460 um die. The 32
 data array macros stand in eight columns of four, with their pins facing 40 um logic channels. The read data of a
