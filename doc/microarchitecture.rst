@@ -968,14 +968,16 @@ own registers are clocked, not at the clock pin. Every port delay is therefore g
 register of the unit (``-reference_pin``), the flip-flop with the lowest instance name. Before clock tree synthesis every
 clock is ideal at zero latency. Afterwards the reference follows the unit's own tree at each corner, so the port budgets
 keep their meaning at both corners. A virtual clock with a set latency cannot serve, because clock tree synthesis
-propagates every clock, and a propagated virtual clock has no latency. Each layout records the latency of its tree in ``6_clock_latency.rpt``.
+propagates every clock, and a propagated virtual clock has no latency. Each layout records the latency of its tree in
+``6_clock_latency.rpt``.
 
 The macros of ``cht_data_path`` are placed by hand (``syn/pnr/data_path_macros.tcl``) on a 438 by 460 um die. The 32
 data array macros stand in eight columns of four, with their pins facing 40 um logic channels. The read data of a
 column tile is an OR over its 16 macros, and its write data goes to all 16, so each column tile faces two neighbouring
 channels, one per group, and columns that share no channel stand back to back. The outer columns stand at the die edges,
 so the ports are placed on the top and bottom edges. The 24 fill and writeback buffer macros stand in back-to-back pairs
-in one row above the array, below a band of about 60 um that holds most of the unit's logic and ports. Every other unit is placed on a die sized for 40 % utilization by the macro placer.
+in one row above the array, below a band of about 60 um that holds most of the unit's logic and ports. Every other
+unit is placed on a die sized for 40 % utilization by the macro placer.
 
 A unit passes when every net is routed, the detailed router leaves no DRC violation, and neither corner has negative
 setup or hold slack. ``syn/pnr/check_layout.py`` reads these figures from the flow's reports and fails on a violation,
