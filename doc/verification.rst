@@ -70,6 +70,57 @@ Test                            Stimulus                                 Checks
                                 master that holds RREADY or BREADY low   the responses are held, all 24 after
 =============================== ======================================== ==========================================
 
+Interface rules
+~~~~~~~~~~~~~~~
+
+The tests below each check one rule of :doc:`interface` from the ports, with the reference model checking every
+response. The issue probe of the harness gives the cycle a request is admitted, and the tag rows are read through the
+backdoor.
+
+=============================== ======================================== ==========================================
+Test                            Stimulus                                 Checks
+=============================== ======================================== ==========================================
+``reset_domain_registers``      every per-domain register written away   the per-domain registers at their reset
+                                from its reset value, then resets of one values from the first cycle after each
+                                to three cycles alone, under miss        reset, an APB write in that cycle, and
+                                traffic on slow memory, and with AXI     reads of the domains that had no quota,
+                                requests and an APB write waiting for    no ways or a cap of one line admitted and
+                                the first cycle                          installed as at reset
+``quota_write_cut``             quota writes with bits set above the     a quota judged on its cut value, refused
+                                field, and an occupancy cap likewise     writes changing nothing, the cap cut to
+                                                                         its line count
+``irq_set_during_clear``        a failed writeback answered a fixed time WB_ERROR never lost: set after a clear in
+                                after its data, and an IRQ_STATUS clear  the cycle the error sets it, ``o_irq``
+                                swept across the cycle the error sets    seen or the bit set for every offset
+                                the bit
+``error_no_side_effects``       every erroneous shape from valid         no memory access, no install or removal,
+                                domains, to a dirty cached line, to an   ``HIT_COUNT``, ``MISS_COUNT``,
+                                uncached line and behind a same-ID miss  ``OCCUPANCY`` and ``MSHR_IN_USE``
+                                                                         unchanged, data unchanged on read-back
+``same_id_waits_on_channel``    a request waiting without a token, then  no handshake for the second request while
+                                one of its direction and ID from another the first waits, the other direction
+                                domain or the error queue, and one of    served, both answered in order once the
+                                the other direction                      quota is raised
+``id_partition_full_writes``    four write IDs of one domain held by     a fifth write ID answered after the first
+                                partial-write misses on slow memory      of the four, that domain's reads and
+                                                                         another domain's writes not held back
+``config_second_cycle``         a quota raised from 0 under a waiting    the request admitted no earlier than the
+                                request, and a way mask flipped while a  second cycle after the access phase,
+                                miss arrives every cycle                 misses admitted from that cycle on
+                                                                         installed in the new ways
+``mshr_in_use_timing``          a miss admitted by a quota write, and    the read returns the admission exactly
+                                ``MSHR_IN_USE`` read with its access     when its access phase is two or more
+                                phase zero to three cycles after the     cycles after it
+                                admission
+``walk_moved_line_owner``       lines of one domain in the lower half of every line that another domain's miss
+                                the ways, read or partly written by a    moved during the walk still owned by the
+                                domain with the upper half right after   first domain and in its ways,
+                                ``STATUS.WALKING`` rises                 ``OCCUPANCY`` against the scan
+``rekey_walk_length``           an idle walk and one with 64 dirty       ``STATUS.WALKING`` polled back to back
+                                lines                                    bounds the walk at no less than
+                                                                         ``5 R SETS`` cycles
+=============================== ======================================== ==========================================
+
 Figures
 ~~~~~~~
 
