@@ -823,13 +823,11 @@ int RefModel::final_check() {
       snprintf(buf, sizeof buf, "OCCUPANCY[%d] reads %u, the arrays hold %d lines of that owner", d, occ, occ_[size_t(d)]);
       h_.fail(buf);
     }
-    // every legal request counts once as a hit or a miss; whether erroneous requests of a
-    // valid domain count is not specified, so they may or may not
+    // every legal request counts once as a hit or a miss, and erroneous ones count in neither
     uint64_t hits = h_.apb_rd(reg::dom(d, reg::HIT_COUNT));
     uint64_t misses = h_.apb_rd(reg::dom(d, reg::MISS_COUNT));
     uint64_t lo = legal_by_domain_[size_t(d)] & 0xFFFFFFFFull;
-    uint64_t hi = lo + erroneous_by_domain_[size_t(d)];
-    if ((lo >> 32) == 0 && hi < (1ull << 32) && (hits + misses < lo || hits + misses > hi)) {
+    if (((hits + misses) & 0xFFFFFFFFull) != lo) {
       snprintf(buf, sizeof buf, "HIT_COUNT[%d] + MISS_COUNT[%d] = %llu, the domain had %llu legal and %llu erroneous requests",
                d, d, (unsigned long long)(hits + misses), (unsigned long long)lo,
                (unsigned long long)erroneous_by_domain_[size_t(d)]);
