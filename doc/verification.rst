@@ -112,6 +112,10 @@ Test                            Stimulus                                 Checks
                                 ``MSHR_IN_USE`` read with its access     when its access phase is two or more
                                 phase zero to three cycles after the     cycles after it
                                 admission
+``plru_victim``                  misses made to map to one set of the     a fill into a set with an invalid way
+                                bank the choice LFSR draws, until every  takes an invalid way, a fill into a full
+                                set is full and three times over, with   set takes the tree-PLRU victim of every
+                                read and write hits in between           access since the set was empty
 ``walk_moved_line_owner``       lines of one domain in the lower half of every line that another domain's miss
                                 the ways, read or partly written by a    moved during the walk still owned by the
                                 domain with the upper half right after   first domain and in its ways,
