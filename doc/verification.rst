@@ -77,6 +77,15 @@ The tests below each check one rule of :doc:`interface` from the ports, with the
 response. The issue probe of the harness gives the cycle a request is admitted, and the tag rows are read through the
 backdoor.
 
+The reference model answers a legal request SLVERR only as a request of a failed fill. Each such response must leave
+after the last beat of the failed read and be one of at most four for that read, and every one that is not the request
+open when the read was sent must have been accepted before the response of another. Once every request open at the
+failed read has answered, one of them must have answered SLVERR. A SLVERR read carries zero data on every beat, and
+every beat of a read carries the same RRESP. The ready model (``dv/model/ready_model.cpp``) predicts ARREADY, AWREADY
+and WREADY from the requests accepted, admitted and answered and the W beats taken before each cycle. The write data
+slots are freed at a point that the ports do not show, so AWREADY is checked only where the other conditions decide it
+or where the slots held are known to be all of them or fewer.
+
 =============================== ======================================== ==========================================
 Test                            Stimulus                                 Checks
 =============================== ======================================== ==========================================
@@ -116,6 +125,28 @@ Test                            Stimulus                                 Checks
                                 bank the choice LFSR draws, until every  takes an invalid way, a fill into a full
                                 set is full and three times over, with   set takes the tree-PLRU victim of every
                                 read and write hits in between           access since the set was empty
+``cap_own_line_victim``          a domain at its cap of two lines, both   the other own line replaced after an
+                                in one set with another domain's lines   access to one, the one accessed last when
+                                and invalid ways, missing on lines whose the other is outside the mask, no invalid
+                                other candidates hold no own line        way or foreign line taken, nothing
+                                                                         installed with both outside the mask
+``fill_error_merged``           a fill failing with SLVERR or DECERR on  no line installed by the failed fill, a
+                                either beat, with whole-line, narrow and later read reading memory again
+                                WRAP reads and partial and whole-line
+                                writes of other IDs and domains sent
+                                while memory is slow
+``nonalloc_write_error_okay``   whole-line and partial writes of a       every BRESP OKAY and sent before memory's
+                                domain without ways, some with a second  answer, ``WB_ERROR`` and ``WB_ERR_ADDR``
+                                write merged, into memory writes         set, memory's line read back
+                                answered SLVERR or DECERR
+``ready_conditions``            a domain's queues filled behind a zero   ARREADY, AWREADY and WREADY in every
+                                quota, a same-ID request from another    cycle against the ready model, each
+                                domain, W beats held back behind four    condition of the table seen holding a
+                                writes, erroneous requests filling their ready low
+                                queue behind same-ID misses
+``random_ready``                random traffic with throttled valids and the same, in every cycle of the run
+                                readies, erroneous requests and a domain
+                                with one MSHR token
 ``walk_moved_line_owner``       lines of one domain in the lower half of every line that another domain's miss
                                 the ways, read or partly written by a    moved during the walk still owned by the
                                 domain with the upper half right after   first domain and in its ways,

@@ -291,10 +291,77 @@ void RefModel::try_collapse(uint64_t line, LineState& ls) {
   ls.writes.erase(ls.writes.begin(), ls.writes.begin() + long(n));
 }
 
-bool RefModel::in_err_window(const LineState& ls, const Txn& t) const {
-  for (auto& w : ls.err_windows)
-    if (t.accept_cycle <= w.second && t.done_cycle >= w.first) return true;
-  return false;
+// A legal request answered SLVERR belongs to the last failed fill of its line whose read had
+// ended before the response, with at most four requests to one fill. Returns false when no such
+// fill explains the response.
+bool RefModel::fill_error_response(uint64_t line, LineState& ls, const Txn& t) {
+  char buf[400];
+  FailedFill* f = nullptr;
+  for (auto& x : ls.fails)
+    if (x.end <= t.first_cycle) f = &x;
+  if (!f) {
+    const char* why = ls.fails.empty() ? "no memory read of the line failed"
+                                       : "the response left before the failed read's last beat";
+    snprintf(buf, sizeof buf, "%s: answered SLVERR, expected OKAY (%s)", where(t).c_str(), why);
+    h_.fail(buf);
+    return false;
+  }
+  if (f->closed || f->members.size() >= 4) {
+    snprintf(buf, sizeof buf, "%s: answered SLVERR as request %zu of the fill that failed at cycle %llu, at most four",
+             where(t).c_str(), f->members.size() + 1, (unsigned long long)f->end);
+    h_.fail(buf);
+    return false;
+  }
+  f->members.push_back({t.serial, t.accept_cycle, t.done_cycle});
+  fill_error_responses_++;
+  (void)line;
+  return true;
+}
+
+// One of the requests open when the failed read was sent is the one whose miss sent it, so once
+// all of them have answered one must have answered SLVERR.
+void RefModel::check_heads(uint64_t line, LineState& ls) {
+  char buf[300];
+  for (auto& f : ls.fails) {
+    if (f.head_checked) continue;
+    bool open = false;
+    for (auto s : f.heads)
+      if (ls.open.count(s)) open = true;
+    if (open) continue;
+    f.head_checked = true;
+    bool head = false;
+    for (auto& m : f.members)
+      if (f.heads.count(m.serial)) head = true;
+    if (!head) {
+      snprintf(buf, sizeof buf,
+               "line %011llx: memory read sent at cycle %llu failed, and none of the %zu requests open when it was sent "
+               "answered SLVERR",
+               (unsigned long long)line, (unsigned long long)f.ar, f.heads.size());
+      h_.fail(buf);
+    }
+  }
+}
+
+// A request merges only while its fill still has a request to answer, so every request of a failed
+// fill other than the one that sent the read was accepted before another one's response.
+void RefModel::close_fill(uint64_t line, FailedFill& f) {
+  if (f.closed) return;
+  f.closed = true;
+  char buf[300];
+  for (auto& m : f.members) {
+    if (f.heads.count(m.serial)) continue;
+    bool waiting = false;
+    for (auto& o : f.members)
+      if (o.serial != m.serial && o.done > m.accept) waiting = true;
+    if (!waiting) {
+      snprintf(buf, sizeof buf,
+               "line %011llx: serial %llu, accepted at cycle %llu after the last SLVERR response of the fill that failed "
+               "at cycle %llu, was answered SLVERR",
+               (unsigned long long)line, (unsigned long long)m.serial, (unsigned long long)m.accept,
+               (unsigned long long)f.end);
+      h_.fail(buf);
+    }
+  }
 }
 
 void RefModel::on_reset() {
@@ -302,7 +369,7 @@ void RefModel::on_reset() {
   touched_.clear();
   order_[0].clear();
   order_[1].clear();
-  dn_read_line_.clear();
+  dn_read_ar_.clear();
   dn_write_line_.clear();
   salts_.reset();
   rekey_pending_ = false;
@@ -326,6 +393,7 @@ void RefModel::on_up_accept(const Txn& t) {
   uint64_t line = line_of(t.addr);
   touched_.insert(line);
   LineState& ls = line_state(line);
+  ls.open[t.serial] = t.accept_cycle;
   if (t.write) {
     PendingWrite w;
     w.serial = t.serial;
@@ -384,7 +452,7 @@ void RefModel::on_up_done(const Txn& t) {
   out_by_domain_[t.domain]--;
   uint64_t line = line_of(t.addr);
   LineState& ls = line_state(line);
-  bool err_ok = in_err_window(ls, t);
+  ls.open.erase(t.serial);
 
   if (t.write) {
     auto it = std::find_if(ls.writes.begin(), ls.writes.end(), [&](const PendingWrite& w) { return w.serial == t.serial; });
@@ -392,12 +460,16 @@ void RefModel::on_up_done(const Txn& t) {
     if (resp == RESP_OKAY) {
       if (it != ls.writes.end()) it->b_cycle = t.done_cycle;
     } else {
-      if (!(resp == RESP_SLVERR && err_ok)) {
-        snprintf(buf, sizeof buf, "%s: BRESP %u, expected OKAY", where(t).c_str(), resp);
+      if (resp != RESP_SLVERR) {
+        snprintf(buf, sizeof buf, "%s: BRESP %u, expected OKAY or SLVERR", where(t).c_str(), resp);
         h_.fail(buf);
+      } else {
+        fill_error_response(line, ls, t);
       }
+      // a write of a failed fill is never performed
       if (it != ls.writes.end()) ls.writes.erase(it);
     }
+    check_heads(line, ls);
     try_collapse(line, ls);
     return;
   }
@@ -412,19 +484,37 @@ void RefModel::on_up_done(const Txn& t) {
     try_collapse(line, ls);
     return;
   }
-  bool any_err = false;
+  // every beat carries the response of the read: OKAY, or SLVERR with zero data for a failed fill
+  bool any_err = false, mixed = false;
   for (size_t k = 0; k < t.resp.size(); k++) {
+    if (t.resp[k] != t.resp[0]) mixed = true;
     if (t.resp[k] == RESP_OKAY) continue;
     any_err = true;
-    if (!(t.resp[k] == RESP_SLVERR && err_ok)) {
-      snprintf(buf, sizeof buf, "%s: beat %zu RRESP %u, expected OKAY", where(t).c_str(), k, t.resp[k]);
+    if (t.resp[k] != RESP_SLVERR) {
+      snprintf(buf, sizeof buf, "%s: beat %zu RRESP %u, expected OKAY or SLVERR", where(t).c_str(), k, t.resp[k]);
       h_.fail(buf);
     }
   }
+  if (mixed) {
+    snprintf(buf, sizeof buf, "%s: RRESP differs between the beats of one read", where(t).c_str());
+    h_.fail(buf);
+  }
   if (any_err) {
+    for (size_t k = 0; k < t.rdata.size(); k++) {
+      bool zero = true;
+      for (auto x : t.rdata[k])
+        if (x) zero = false;
+      if (!zero) {
+        snprintf(buf, sizeof buf, "%s: beat %zu answered SLVERR with non-zero data", where(t).c_str(), k);
+        h_.fail(buf);
+      }
+    }
+    if (!mixed) fill_error_response(line, ls, t);
+    check_heads(line, ls);
     try_collapse(line, ls);
     return;
   }
+  check_heads(line, ls);
   if (ls.unknown) {
     reads_unchecked_++;
     try_collapse(line, ls);
@@ -488,14 +578,28 @@ void RefModel::on_up_done(const Txn& t) {
   try_collapse(line, ls);
 }
 
+void RefModel::on_dn_ar(uint8_t id, uint64_t addr, uint8_t len, uint8_t size, uint8_t burst) {
+  (void)addr;
+  (void)len;
+  (void)size;
+  (void)burst;
+  dn_read_ar_[id] = h_.cycle();
+}
+
 void RefModel::on_dn_read_done(uint8_t id, uint64_t line, const Line& data, uint8_t resp) {
   (void)data;
-  auto it = dn_read_line_.find(id);
-  uint64_t from = it != dn_read_line_.end() ? it->second : 0;
-  if (resp != RESP_OKAY) {
-    LineState& ls = line_state(line);
-    ls.err_windows.push_back({from, h_.cycle() + 4000});
-  }
+  if (resp == RESP_OKAY) return;
+  LineState& ls = line_state(line);
+  for (auto& f : ls.fails) close_fill(line, f);
+  FailedFill f;
+  auto it = dn_read_ar_.find(id);
+  f.ar = it != dn_read_ar_.end() ? it->second : 0;
+  f.end = h_.cycle();
+  for (auto& o : ls.open)
+    if (o.second < f.ar) f.heads.insert(o.first);
+  ls.fails.push_back(f);
+  failed_fills_++;
+  check_heads(line, ls);
 }
 
 void RefModel::on_dn_aw(uint8_t id, uint64_t addr, uint8_t len, uint8_t size, uint8_t burst) {
@@ -813,6 +917,10 @@ int RefModel::check_data() {
 
 int RefModel::final_check() {
   int before = h_.errors();
+  for (auto& kv : lines_) {
+    for (auto& f : kv.second.fails) close_fill(kv.first, f);
+    check_heads(kv.first, kv.second);
+  }
   scan_arrays();
   check_data();
   char buf[200];

@@ -52,8 +52,10 @@ class RefModel : public Observer {
 
   // scan of the tag and state rows; returns the number of violations found
   int scan_arrays(bool quiet = false);
-  // quiescent end-of-test checks: scan, occupancy registers against the scan
+  // quiescent end-of-test checks: failed fills, scan, occupancy registers against the scan
   int final_check();
+  uint64_t failed_fills() const { return failed_fills_; }
+  uint64_t fill_error_responses() const { return fill_error_responses_; }
   // quiescent check of the data array against the model's line values (after a scan)
   int check_data();
   // coherent value of a line when nothing is outstanding on it (fails if ambiguous)
@@ -85,6 +87,7 @@ class RefModel : public Observer {
   void on_reset() override;
   void on_up_accept(const Txn&) override;
   void on_up_done(const Txn&) override;
+  void on_dn_ar(uint8_t id, uint64_t addr, uint8_t len, uint8_t size, uint8_t burst) override;
   void on_dn_read_done(uint8_t id, uint64_t line, const Line& data, uint8_t resp) override;
   void on_dn_aw(uint8_t id, uint64_t addr, uint8_t len, uint8_t size, uint8_t burst) override;
   void on_dn_write(uint8_t id, uint64_t line, const Line& data, bool full) override;
@@ -104,6 +107,17 @@ class RefModel : public Observer {
     uint64_t serial;
     uint64_t accept;
   };
+  // a memory read answered with an error and the requests answered SLVERR for it
+  struct FillMember {
+    uint64_t serial, accept, done;
+  };
+  struct FailedFill {
+    uint64_t ar = 0;                   // cycle of the read's AR
+    uint64_t end = 0;                  // cycle after its last beat
+    std::set<uint64_t> heads;          // requests open at the AR, one of which issued the read
+    std::vector<FillMember> members;
+    bool head_checked = false, closed = false;
+  };
   struct LineState {
     std::vector<Line> base;            // possible values with every resolved write
     std::vector<PendingWrite> writes;  // accepted, not resolved, AW order
@@ -112,7 +126,8 @@ class RefModel : public Observer {
     uint64_t last_write_accept = 0;    // upstream write accepted at
     uint64_t last_writeback = 0;       // downstream write seen at
     bool written = false;              // an upstream write accepted since the last writeback
-    std::vector<std::pair<uint64_t, uint64_t>> err_windows;  // fill error [from, to]
+    std::map<uint64_t, uint64_t> open;  // legal requests accepted and not answered (serial, accept)
+    std::vector<FailedFill> fails;
     int wb_in_flight = 0;
     std::vector<Line> held;            // base values replaced since the last writeback
   };
@@ -128,7 +143,9 @@ class RefModel : public Observer {
                  uint64_t must_before, uint64_t exclude_from) const;
   std::string describe(const Verdict& v, const Line& data) const;
   void try_collapse(uint64_t line, LineState& ls);
-  bool in_err_window(const LineState& ls, const Txn& t) const;
+  bool fill_error_response(uint64_t line, LineState& ls, const Txn& t);
+  void check_heads(uint64_t line, LineState& ls);
+  void close_fill(uint64_t line, FailedFill& f);
   std::string where(const Txn& t) const;
 
   Harness& h_;
@@ -139,11 +156,12 @@ class RefModel : public Observer {
   std::unordered_set<uint64_t> touched_;  // lines of legal requests since reset
   // response order per direction and full AXI ID (serials in accept order)
   std::map<int, std::deque<uint64_t>> order_[2];
-  std::map<uint8_t, uint64_t> dn_read_line_;  // ARID -> line
+  std::map<uint8_t, uint64_t> dn_read_ar_;  // ARID -> cycle of its AR
   std::map<uint8_t, uint64_t> dn_write_line_; // AWID -> line
   std::map<uint8_t, std::deque<uint64_t>> pending_aw_;
   uint64_t reads_checked_ = 0, writebacks_checked_ = 0, reads_unchecked_ = 0, writebacks_unchecked_ = 0;
   uint64_t reads_with_choice_ = 0, writebacks_earlier_ = 0;
+  uint64_t failed_fills_ = 0, fill_error_responses_ = 0;
   bool wb_error_seen_ = false;
   uint64_t wb_error_addr_ = 0;
   std::vector<int> occ_;

@@ -98,3 +98,78 @@ CHT_TEST(fill_error_merged) {
     return b.finish();
   });
 }
+
+namespace {
+
+struct WriteLog : Observer {
+  Harness& h;
+  std::map<uint64_t, std::vector<std::pair<uint64_t, uint8_t>>> answers;  // line -> (cycle, BRESP) per write
+  explicit WriteLog(Harness& hh) : h(hh) { h.add_observer(this); }
+  void on_reset() override { answers.clear(); }
+  void on_dn_b(uint8_t, uint64_t line, uint8_t resp) override { answers[line].push_back({h.cycle(), resp}); }
+};
+
+}  // namespace
+
+// Writes of a domain without ways, whole-line and partial, alone and with a second write of another
+// ID merged behind them, go to memory, which answers SLVERR or DECERR. Their BRESP depends on no
+// memory write, so every one is OKAY (the reference model allows SLVERR only to failed fills) and
+// leaves before memory's answer. WB_ERROR is set, WB_ERR_ADDR holds the first line, and a read of
+// a line afterwards returns what memory holds.
+CHT_TEST(nonalloc_write_error_okay) {
+  return verdict("nonalloc_write_error_okay", [&](std::string& note) {
+    Bench b(ctx, watchdog());
+    Harness& h = b.h;
+    assert_mode(h);
+    int d = std::min(3, h.cfg.domains - 1);
+    Requester& rn = h.add_requester(0, 31, uint8_t(d), 16);
+    WriteLog log(h);
+    b.start();
+    if (h.apb_write(reg::dom(d, reg::WAY_MASK), 0)) h.fail("WAY_MASK write refused");
+    h.dram.knobs.write_lat_min = 200;
+    h.dram.knobs.write_lat_max = 300;
+    int rounds = std::max(8, int(16 * ctx.scale)), before_answer = 0;
+    uint64_t first = 0;
+    for (int k = 0; k < rounds; k++) {
+      uint64_t x = 0xC40000 + uint64_t(k) * 0x53;
+      h.dram.inject_write_error(x, k % 2 ? RESP_DECERR : RESP_SLVERR);
+      Completions c;
+      std::vector<uint64_t> writes;
+      if (k % 4 < 2)
+        writes.push_back(rn.write_line(x, uint8_t(1 + k % 8), uint8_t(d), b.random_line(), c.cb()));
+      else
+        writes.push_back(partial_line_write(b, rn, x, uint8_t(1 + k % 8), uint8_t(d), c.cb()));
+      if (k % 3 == 0) writes.push_back(partial_line_write(b, rn, x, uint8_t(9 + k % 8), uint8_t(d), c.cb()));
+      if (!h.drain(100000)) h.fail(fmt("round %d: writes did not complete", k));
+      h.run_until([&] { return !log.answers[x].empty() && h.dram.idle(); }, 5000);
+      auto& ans = log.answers[x];
+      if (ans.empty() || ans[0].second == RESP_OKAY) {
+        h.fail(fmt("round %d: line %011llx was not written to memory with an error answer (%zu memory writes, %zu requests, "
+                   "first answer %u)",
+                   k, (unsigned long long)x, ans.size(), writes.size(), ans.empty() ? 0u : unsigned(ans[0].second)));
+        continue;
+      }
+      if (!first) first = x;
+      // the first write is in the first memory write of the line, the second in it or a later one
+      for (size_t i = 0; i < writes.size(); i++) {
+        if (!c.finished(writes[i])) continue;
+        uint64_t answer = i == 0 ? ans.front().first : ans.back().first;
+        if (c.at(writes[i]).done_cycle < answer) before_answer++;
+        else
+          h.fail(fmt("round %d: the B of a write without ways left at cycle %llu, after memory answered its line at %llu",
+                     k, (unsigned long long)c.at(writes[i]).done_cycle, (unsigned long long)answer));
+      }
+      // the data is lost, and a read returns memory's line
+      blocking_read(h, rn, x << 6, 20, uint8_t(d));
+      h.drain();
+    }
+    uint32_t irq = h.apb_rd(reg::IRQ_STATUS);
+    uint64_t captured = uint64_t(h.apb_rd(reg::WB_ERR_ADDR_LO)) | (uint64_t(h.apb_rd(reg::WB_ERR_ADDR_HI) & 0xFFFF) << 32);
+    if (!(irq & 2)) h.fail("IRQ_STATUS.WB_ERROR clear after failed memory writes");
+    if (first && captured != first << 6)
+      h.fail(fmt("WB_ERR_ADDR %012llx, the first failed write was to %012llx", (unsigned long long)captured,
+                 (unsigned long long)(first << 6)));
+    note = fmt("%d rounds, %d write responses before memory's error answer", rounds, before_answer);
+    return b.finish();
+  });
+}

@@ -52,8 +52,8 @@ struct TreePlru {
 
 // One set in every bank is filled by misses of one domain and then kept full, with hits to its
 // lines in between. The bank of every miss is predicted from the choice LFSR and the line is made
-// to map to that bank's set. A miss into a set with an invalid way must take an invalid way; into a
-// full set it must take the tree-PLRU victim of every access to the set since it was empty.
+// to map to that bank's set. A miss into a set with an invalid way must take the lowest invalid way;
+// into a full set it must take the tree-PLRU victim of every access to the set since it was empty.
 CHT_TEST(plru_victim) {
   return verdict("plru_victim", [&](std::string& note) {
     Bench b(ctx, watchdog());
@@ -132,9 +132,11 @@ CHT_TEST(plru_victim) {
       auto& lines = cached[size_t(bank)];
       if (invalid) {
         invalid_fills++;
-        if (before[size_t(way)].valid)
-          h.fail(fmt("miss %d: bank %d set %u had %d invalid ways, the fill replaced valid way %d", misses, bank,
-                     target[size_t(bank)], invalid, way));
+        int lowest = 0;
+        while (before[size_t(lowest)].valid) lowest++;
+        if (way != lowest)
+          h.fail(fmt("miss %d: bank %d set %u had %d invalid ways, the lowest way %d, and the fill took way %d", misses,
+                     bank, target[size_t(bank)], invalid, lowest, way));
       } else {
         plru_fills++;
         int expect = plru[size_t(bank)].victim();
@@ -154,6 +156,151 @@ CHT_TEST(plru_victim) {
     if (plru_fills == 0) h.fail("no fill into a full set");
     note = fmt("%d misses (%d into an invalid way, %d into a full set by tree-PLRU), %d hits", misses, invalid_fills,
                plru_fills, hits);
+    return b.finish();
+  });
+}
+
+// A domain at its cap of two lines holds both in one set, next to lines of another domain and
+// invalid ways. Each of its misses is made to map to that set in one bank and to sets without an own
+// line in the others, so the search always ends at that set. After an access to one own line the
+// miss must replace the other one, never an invalid way or another domain's line. With the way of the
+// other own line taken out of the mask the one accessed last is replaced, and with both taken out the
+// miss installs nothing.
+CHT_TEST(cap_own_line_victim) {
+  return verdict("cap_own_line_victim", [&](std::string& note) {
+    Bench b(ctx, watchdog());
+    Harness& h = b.h;
+    assert_mode(h);
+    if (h.cfg.domains < 2) return b.finish();
+    const int A = 1;
+    Requester& r0 = h.add_requester(0, 15, 0, 8);
+    Requester& ra = h.add_requester(16, 31, A, 8);
+    int R = h.cfg.r, W = h.cfg.ways;
+    uint32_t all = W >= 32 ? 0xFFFFFFFFu : (1u << W) - 1u;
+    int rounds = std::max(3, int(6 * ctx.scale)), replaced = 0, masked = 0, skipped = 0;
+    for (int round = 0; round < rounds && h.errors() == 0; round++) {
+      b.start();
+      const Geometry& g = b.m.geometry();
+      const SaltSet& ss = b.m.salts().current();
+      ChoiceLfsr lfsr(ss.choice_seed);
+      std::set<uint64_t> used;
+      int bank = int(h.rand_range(0, uint64_t(R) - 1));
+      uint32_t set = uint32_t(h.rand_range(0, uint64_t(h.cfg.sets) - 1));
+      auto fresh = [&](bool in_set) {
+        const BankSalt& s = ss.bank.at(size_t(bank));
+        for (;;) {
+          uint64_t tag = h.rng() & g.tag_mask();
+          uint32_t idx = in_set ? (toeplitz(tag, s.ks, g) ^ s.right ^ set) & g.index_mask() : uint32_t(h.rng()) & g.index_mask();
+          uint64_t l = g.line_of(tag, idx);
+          bool hit_set = candidate_set(l, unsigned(bank), ss, g) == set;
+          if (hit_set == in_set && !b.m.touched(l) && used.insert(l).second) return l;
+        }
+      };
+      auto peek = [&] {
+        ChoiceLfsr c = lfsr;
+        return int(c.draw(g));
+      };
+      auto miss = [&](Requester& r, uint64_t l, int dom) {
+        lfsr.draw(g);
+        blocking_read(h, r, l << 6, uint8_t(r.id_lo() + 1), uint8_t(dom));
+        h.drain(100000, 4);
+      };
+      // the LFSR's next draw is the target bank: domain 0 misses elsewhere until it is
+      auto steer = [&] {
+        while (peek() != bank) miss(r0, fresh(false), 0);
+      };
+      auto way_of = [&](uint64_t l) {
+        int bk, st, wy;
+        if (!b.m.locate(l, bk, st, wy) || bk != bank || uint32_t(st) != set) return -1;
+        return wy;
+      };
+
+      // two own lines and two of domain 0 in the set, the rest invalid
+      if (h.apb_write(reg::dom(A, reg::OCC_CAP), 2)) h.fail("OCC_CAP write refused");
+      std::vector<uint64_t> own;
+      for (int i = 0; i < 4; i++) {
+        steer();
+        uint64_t l = fresh(true);
+        if (i % 2) {
+          miss(ra, l, A);
+          own.push_back(l);
+        } else {
+          miss(r0, l, 0);
+        }
+      }
+      if (own.size() != 2 || way_of(own[0]) < 0 || way_of(own[1]) < 0) {
+        h.fail(fmt("round %d: own lines not installed in bank %d set %u", round, bank, set));
+        break;
+      }
+
+      for (int step = 0; step < 6 && h.errors() == 0; step++) {
+        int last = int(h.rand_range(0, 1));
+        blocking_read(h, step % 2 ? r0 : ra, own[size_t(last)] << 6, uint8_t((step % 2 ? 0 : 16) + 2), step % 2 ? 0 : A);
+        h.drain(100000, 4);
+        uint32_t mask = all;
+        int counted = 2;
+        if (step == 4) {
+          mask &= ~(1u << way_of(own[size_t(1 - last)]));
+          counted = 1;
+        }
+        if (step == 5) {
+          mask &= ~(1u << way_of(own[0])) & ~(1u << way_of(own[1]));
+          counted = 0;
+        }
+        if (h.apb_write(reg::dom(A, reg::WAY_MASK), mask)) h.fail("WAY_MASK write refused");
+        auto before = h.backdoor.ways(bank, int(set));
+        uint64_t y = fresh(true);
+        // the candidates of y outside the target bank must hold no own line
+        bool clean = true;
+        for (int k = 0; k < R; k++)
+          if (k != bank)
+            for (auto& w : h.backdoor.ways(k, int(candidate_set(y, unsigned(k), ss, g))))
+              if (w.valid && w.owner == A) clean = false;
+        if (!clean) {
+          skipped++;
+          continue;
+        }
+        uint32_t occ_before = h.apb_rd(reg::dom(A, reg::OCCUPANCY));
+        miss(ra, y, A);
+        uint32_t occ = h.apb_rd(reg::dom(A, reg::OCCUPANCY));
+        int wy = way_of(y);
+        if (counted == 0) {
+          masked++;
+          int bk, st, w2;
+          if (b.m.locate(y, bk, st, w2))
+            h.fail(fmt("round %d: at the cap with no own line in its ways, line %011llx was installed", round,
+                       (unsigned long long)y));
+          if (occ != occ_before) h.fail(fmt("round %d: OCCUPANCY[%d] moved from %u to %u on a miss that installs nothing", round, A, occ_before, occ));
+          if (h.apb_write(reg::dom(A, reg::WAY_MASK), all)) h.fail("WAY_MASK write refused");
+          continue;
+        }
+        if (wy < 0) {
+          h.fail(fmt("round %d step %d: at the cap, line %011llx not installed in bank %d set %u", round, step,
+                     (unsigned long long)y, bank, set));
+          break;
+        }
+        replaced++;
+        const WayInfo& old = before[size_t(wy)];
+        // the victim: the other own line, or the one accessed last when only it is in the mask
+        int victim = counted == 2 ? 1 - last : last;
+        int expect_way = way_of(own[size_t(victim)]);
+        if (!old.valid)
+          h.fail(fmt("round %d step %d: at the cap the miss took invalid way %d", round, step, wy));
+        else if (old.owner != A)
+          h.fail(fmt("round %d step %d: at the cap the miss replaced a line of domain %d in way %d", round, step, old.owner, wy));
+        else if (expect_way >= 0)
+          h.fail(fmt("round %d step %d: the miss replaced way %d and kept the own line in way %d, which %s", round, step,
+                     wy, expect_way, counted == 2 ? "was accessed less recently" : "was the only own line in the mask"));
+        if (occ != 2) h.fail(fmt("round %d step %d: OCCUPANCY[%d] reads %u at its cap of 2", round, step, A, occ));
+        own[size_t(victim)] = y;
+        if (h.apb_write(reg::dom(A, reg::WAY_MASK), all)) h.fail("WAY_MASK write refused");
+      }
+      h.drain();
+    }
+    if (replaced == 0 || masked == 0) h.fail("no own-line replacement or no masked-out miss was made");
+    note = fmt("%d rounds: %d own-line replacements, %d misses with both own lines masked out, %d steps skipped for an "
+               "own line in another candidate",
+               rounds, replaced, masked, skipped);
     return b.finish();
   });
 }
