@@ -15,6 +15,7 @@ void ReadyModel::on_reset() {
   enabled_ = false;
   queued_.clear();
   ids_.clear();
+  lines_.clear();
   w_order_.clear();
   slot_unadmitted_.clear();
   slot_unanswered_.clear();
@@ -25,6 +26,7 @@ void ReadyModel::on_up_accept(const Txn& t) {
   bool erroneous = !t.legal(h_.cfg);
   queued_[t.serial] = {t.write, queue_of(t.domain, erroneous)};
   ids_[t.serial] = t.id;
+  lines_[t.serial] = line_of(t.addr);
   if (!t.write) return;
   w_order_.push_back({t.serial, int(t.len) + 1});
   if (!erroneous) {
@@ -37,16 +39,34 @@ void ReadyModel::on_up_done(const Txn& t) {
   slot_unanswered_.erase(t.serial);
   slot_unadmitted_.erase(t.serial);
   queued_.erase(t.serial);
+  ids_.erase(t.serial);
+  lines_.erase(t.serial);
 }
 
+// The harness matches an issue to a request by its domain bits, which an erroneous request of a
+// domain at or above DOMAINS does not keep, so those are matched here: the oldest queued erroneous
+// request of the direction, ID and line.
 void ReadyModel::issued(const IssueEvent& e, const Txn* t) {
-  (void)e;
-  if (!t) {
+  uint64_t serial = 0;
+  bool found = false;
+  if (t) {
+    serial = t->serial;
+    found = true;
+  } else if (e.is_error) {
+    for (auto& q : queued_)
+      if (q.second.first == e.is_write && q.second.second == h_.cfg.domains && ids_[q.first] == e.id &&
+          lines_[q.first] == e.line) {
+        serial = q.first;
+        found = true;
+        break;
+      }
+  }
+  if (!found) {
     if (enabled_) unmatched_++;
     return;
   }
-  queued_.erase(t->serial);
-  slot_unadmitted_.erase(t->serial);
+  queued_.erase(serial);
+  slot_unadmitted_.erase(serial);
 }
 
 ReadyModel::State ReadyModel::snapshot() const {

@@ -60,6 +60,7 @@ class ReadyModel : public Observer {
   bool enabled_ = false;
   std::map<uint64_t, std::pair<bool, int>> queued_;  // serial -> (write, queue)
   std::map<uint64_t, uint8_t> ids_;
+  std::map<uint64_t, uint64_t> lines_;
   std::deque<std::pair<uint64_t, int>> w_order_;     // writes in AW order, W beats still expected
   std::set<uint64_t> slot_unadmitted_, slot_unanswered_;
   State start_;  // the state at the start of the cycle being checked

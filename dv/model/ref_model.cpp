@@ -352,7 +352,7 @@ void RefModel::close_fill(uint64_t line, FailedFill& f) {
     if (f.heads.count(m.serial)) continue;
     bool waiting = false;
     for (auto& o : f.members)
-      if (o.serial != m.serial && o.done > m.accept) waiting = true;
+      if (o.serial != m.serial && o.done >= m.accept) waiting = true;
     if (!waiting) {
       snprintf(buf, sizeof buf,
                "line %011llx: serial %llu, accepted at cycle %llu after the last SLVERR response of the fill that failed "

@@ -94,7 +94,9 @@ CHT_TEST(fill_error_merged) {
       (void)head;
       (void)again;
     }
-    note = fmt("%d failed fills, %d requests accepted before their fill failed", rounds, merged);
+    if (b.m.failed_fills() != uint64_t(rounds)) h.fail(fmt("the model saw %llu failed fills, %d were injected", (unsigned long long)b.m.failed_fills(), rounds));
+    note = fmt("%d failed fills, %d requests accepted before their fill failed, %llu answered SLVERR as their requests",
+               rounds, merged, (unsigned long long)b.m.fill_error_responses());
     return b.finish();
   });
 }
