@@ -77,14 +77,14 @@ The tests below each check one rule of :doc:`interface` from the ports, with the
 response. The issue probe of the harness gives the cycle a request is admitted, and the tag rows are read through the
 backdoor.
 
-The reference model answers a legal request SLVERR only as a request of a failed fill. Each such response must leave
-after the last beat of the failed read and be one of at most four for that read, and every one that is not the request
-open when the read was sent must have been accepted before the response of another. Once every request open at the
-failed read has answered, one of them must have answered SLVERR. A SLVERR read carries zero data on every beat, and
-every beat of a read carries the same RRESP. The ready model (``dv/model/ready_model.cpp``) predicts ARREADY, AWREADY
-and WREADY from the requests accepted, admitted and answered and the W beats taken before each cycle. The write data
-slots are freed at a point that the ports do not show, so AWREADY is checked only where the other conditions decide it
-or where the slots held are known to be all of them or fewer.
+The reference model allows SLVERR for a legal request only as a request of a failed fill. Each such response must leave
+after the last beat of the failed read and be one of at most four for that read, and every one accepted after the read
+was sent must have been accepted no later than the response of another. Once every request open when the failed read
+was sent has answered, one of them must have answered SLVERR. A SLVERR read carries zero data on every beat, and every
+beat of a read carries the same RRESP. The ready model (``dv/model/ready_model.cpp``) predicts ARREADY, AWREADY and
+WREADY from the requests accepted, admitted and answered and the W beats taken before each cycle. The write data slots
+are freed at a point that the ports do not show, so AWREADY is checked only where the other conditions decide it or
+where the slots held are known to be all of them or fewer.
 
 =============================== ======================================== ==========================================
 Test                            Stimulus                                 Checks
@@ -121,11 +121,11 @@ Test                            Stimulus                                 Checks
                                 ``MSHR_IN_USE`` read with its access     when its access phase is two or more
                                 phase zero to three cycles after the     cycles after it
                                 admission
-``plru_victim``                  misses made to map to one set of the     a fill into a set with an invalid way
-                                bank the choice LFSR draws, until every  takes an invalid way, a fill into a full
+``plru_victim``                 misses made to map to one set of the     a fill into a set with an invalid way
+                                bank the choice LFSR draws, until every  takes the lowest one, a fill into a full
                                 set is full and three times over, with   set takes the tree-PLRU victim of every
                                 read and write hits in between           access since the set was empty
-``cap_own_line_victim``          a domain at its cap of two lines, both   the other own line replaced after an
+``cap_own_line_victim``         a domain at its cap of two lines, both   the other own line replaced after an
                                 in one set with another domain's lines   access to one, the one accessed last when
                                 and invalid ways, missing on lines whose the other is outside the mask, no invalid
                                 other candidates hold no own line        way or foreign line taken, nothing
