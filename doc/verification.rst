@@ -114,9 +114,11 @@ Test                            Stimulus                                 Checks
                                 partial-write misses on slow memory      of the four, that domain's reads and
                                                                          another domain's writes not held back
 ``config_second_cycle``         a quota raised from 0 under a waiting    the request admitted no earlier than the
-                                request, and a way mask flipped while a  second cycle after the access phase,
-                                miss arrives every cycle                 misses admitted from that cycle on
-                                                                         installed in the new ways
+                                request, and a way mask flipped and a    second cycle after the access phase,
+                                cap of zero written while a miss arrives misses admitted from that cycle on
+                                every cycle                              installed in the new ways, none admitted
+                                                                         from the third cycle after the cap
+                                                                         installed
 ``mshr_in_use_timing``          a miss admitted by a quota write, and    the read returns the admission exactly
                                 ``MSHR_IN_USE`` read with its access     when its access phase is two or more
                                 phase zero to three cycles after the     cycles after it

@@ -72,6 +72,7 @@ void RefModel::reset_domains() {
   mask_.assign(n, h_.cfg.ways >= 32 ? 0xFFFFFFFFu : (1u << h_.cfg.ways) - 1);
   cap_.assign(n, uint32_t(h_.cfg.r * h_.cfg.sets * h_.cfg.ways));
   mask_union_.assign(n, 0);
+  mask_any_.assign(n, 0);
   cap_bound_.assign(n, 0);
   out_by_domain_.assign(n, 0);
 }
@@ -388,6 +389,7 @@ void RefModel::on_up_accept(const Txn& t) {
   }
   legal_by_domain_[t.domain]++;
   out_by_domain_[t.domain]++;
+  for (size_t d = 0; d < mask_.size(); d++) mask_any_[d] |= mask_[d];
   mask_union_[t.domain] |= mask_[t.domain];
   cap_bound_[t.domain] = std::max(cap_bound_[t.domain], cap_[t.domain]);
   uint64_t line = line_of(t.addr);
@@ -694,6 +696,8 @@ void RefModel::on_apb(uint32_t addr, bool write, uint32_t wdata, uint32_t rdata,
     if (off == reg::WAY_MASK) {
       mask_[d] = wdata & (h_.cfg.ways >= 32 ? 0xFFFFFFFFu : (1u << h_.cfg.ways) - 1);
       if (out_by_domain_[d] > 0) mask_union_[d] |= mask_[d];
+      for (int o : out_by_domain_)
+        if (o > 0) mask_any_[d] |= mask_[d];
     } else if (off == reg::OCC_CAP) {
       cap_[d] = wdata;
       if (out_by_domain_[d] > 0) cap_bound_[d] = std::max(cap_bound_[d], cap_[d]);
@@ -783,11 +787,10 @@ int RefModel::scan_arrays(bool quiet) {
           continue;
         }
         occ_[size_t(wi.owner)]++;
-        // a line moved by a re-key keeps its owner but is placed by the probing domain's
-        // fill, so after a re-key any domain's masks may hold it
+        // a line moved during a walk keeps its owner and is placed within the owner's mask of
+        // that time, while another domain's miss was outstanding
         uint32_t allowed = mask_union_[size_t(wi.owner)];
-        if (rekeyed_)
-          for (auto m : mask_union_) allowed |= m;
+        if (rekeyed_) allowed |= mask_any_[size_t(wi.owner)];
         if (!((allowed >> w) & 1)) {
           snprintf(buf, sizeof buf, "scan: bank %d set %d way %d owned by domain %d, outside every WAY_MASK it had (%x)", b,
                    s, w, wi.owner, mask_union_[size_t(wi.owner)]);

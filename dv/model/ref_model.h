@@ -168,6 +168,8 @@ class RefModel : public Observer {
   std::vector<uint64_t> legal_by_domain_, erroneous_by_domain_;
   // per-domain way masks and caps in effect while the domain had requests outstanding
   std::vector<uint32_t> mask_, mask_union_, cap_, cap_bound_;
+  // per-domain way masks in effect while any domain had requests outstanding
+  std::vector<uint32_t> mask_any_;
   std::vector<int> out_by_domain_;
   void reset_domains();
   bool layout_fixed_ = false;

@@ -98,9 +98,10 @@ CHT_TEST(same_id_waits_on_channel) {
 }
 
 // Configuration written under traffic applies to requests decided from the second cycle after the
-// write's access phase. Decisions are not visible at the ports, so two bounds are checked: a
-// request of a domain raised from quota 0 issues no earlier than that second cycle, and a miss that
-// issues from the second cycle on installs within the way mask written.
+// write's access phase, and a new OCC_CAP to installs decided from the third. Decisions are not
+// visible at the ports, so bounds are checked: a request of a domain raised from quota 0 issues no
+// earlier than the second cycle, a miss that issues from the second cycle on installs within the way
+// mask written, and one that issues from the third cycle after a cap of zero installs nothing.
 CHT_TEST(config_second_cycle) {
   return verdict("config_second_cycle", [&](std::string& note) {
     Bench b(ctx, watchdog());
@@ -177,8 +178,41 @@ CHT_TEST(config_second_cycle) {
         }
       }
     }
-    note = fmt("quota raise to issue (cycles):%s; %d misses issued from the second cycle after a mask write checked",
-               quota_offsets.c_str(), checked);
+    // a cap of zero for a domain without lines: misses issued from the third cycle on install nothing
+    int cap_checked = 0;
+    if (D >= 2) {
+      for (int k = 0; k < rounds; k++) {
+        b.start();
+        std::vector<std::pair<uint64_t, uint64_t>> misses;
+        uint64_t start = h.cycle();
+        int lead = 6 + k % 4;
+        uint64_t line = 0xD80000 + uint64_t(k) * 0x100;
+        bool written = false;
+        uint64_t a = 0;
+        while (h.cycle() < start + 24) {
+          if (!written && h.cycle() >= start + uint64_t(lead)) {
+            if (h.apb_write(reg::dom(1, reg::OCC_CAP), 0)) h.fail("OCC_CAP write refused");
+            a = acc.apb_access;
+            written = true;
+          }
+          misses.push_back({r1.read_line(line, uint8_t(16 + misses.size() % 16), 1 % D), line});
+          line += 0x3;
+          h.tick();
+        }
+        h.drain();
+        for (auto& m : misses) {
+          if (!issued.count(m.first) || issued[m.first] < a + 3) continue;
+          cap_checked++;
+          int bank, set, way;
+          if (b.m.locate(m.second, bank, set, way))
+            h.fail(fmt("round %d: miss issued %lld cycles after the write of OCC_CAP 0 installed its line", k,
+                       (long long)(int64_t(issued[m.first]) - int64_t(a))));
+        }
+      }
+    }
+    note = fmt("quota raise to issue (cycles):%s; %d misses issued from the second cycle after a mask write and %d from "
+               "the third after a cap write checked",
+               quota_offsets.c_str(), checked, cap_checked);
     return b.finish();
   });
 }
