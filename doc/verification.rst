@@ -132,6 +132,9 @@ Test                            Stimulus                                 Checks
                                 and invalid ways, missing on lines whose the other is outside the mask, no invalid
                                 other candidates hold no own line        way or foreign line taken, nothing
                                                                          installed with both outside the mask
+``cap_back_to_back_fills``       eight misses of a domain with a cap of   the domain never owning more lines than
+                                one or two lines, answered by memory in  its cap, in ``OCCUPANCY`` and in the
+                                the same few cycles                      arrays
 ``fill_error_merged``           a fill failing with SLVERR or DECERR on  no line installed by the failed fill, a
                                 either beat, with whole-line, narrow and later read reading memory again
                                 WRAP reads and partial and whole-line

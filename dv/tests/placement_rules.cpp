@@ -304,3 +304,42 @@ CHT_TEST(cap_own_line_victim) {
     return b.finish();
   });
 }
+
+// A domain with a cap of one or two lines and none cached sends eight misses at once to memory that
+// answers them in the same few cycles, so their fills are decided back to back. Each fill counts the
+// installs ahead of it, so the domain never owns more lines than its cap.
+CHT_TEST(cap_back_to_back_fills) {
+  return verdict("cap_back_to_back_fills", [&](std::string& note) {
+    Bench b(ctx, watchdog());
+    Harness& h = b.h;
+    assert_mode(h);
+    if (h.cfg.domains < 2) return b.finish();
+    const int A = 1;
+    Requester& ra = h.add_requester(16, 31, A, 16);
+    int rounds = std::max(4, int(12 * ctx.scale)), max_owned = 0;
+    for (int round = 0; round < rounds; round++) {
+      b.start();
+      uint32_t cap = uint32_t(1 + round % 2);
+      if (h.apb_write(reg::dom(A, reg::OCC_CAP), cap)) h.fail("OCC_CAP write refused");
+      uint32_t most = 0;
+      for (int i = 0; i < 8; i++) {
+        uint64_t l = 0xE80000 + uint64_t(round) * 0x1000 + uint64_t(i) * 0x11;
+        h.dram.set_read_latency(l, 120 - 2 * i);
+        ra.read_line(l, uint8_t(16 + i), A);
+      }
+      while (!ra.idle()) {
+        most = std::max(most, h.apb_rd(reg::dom(A, reg::OCCUPANCY)));
+      }
+      h.drain();
+      b.m.scan_arrays(true);
+      int owned = b.m.occupancy_scan(A);
+      max_owned = std::max(max_owned, owned);
+      if (owned > int(cap) || most > cap)
+        h.fail(fmt("round %d: domain %d with OCC_CAP %u owns %d lines after eight back-to-back fills (OCCUPANCY reached %u)",
+                   round, A, cap, owned, most));
+      if (owned == 0) h.fail(fmt("round %d: no fill installed below the cap", round));
+    }
+    note = fmt("%d rounds of eight fills at caps of one and two, at most %d lines owned", rounds, max_owned);
+    return b.finish();
+  });
+}
