@@ -56,7 +56,10 @@ CHT_TEST(fill_error_merged) {
       h.dram.set_read_latency(x, 200);
       Completions c;
       Requester& r0 = *rq[0];
-      uint64_t head = head_write ? partial_line_write(b, r0, x, 1, 0, c.cb()) : r0.read_line(x, 1, 0, c.cb());
+      if (head_write)
+        partial_line_write(b, r0, x, 1, 0, c.cb());
+      else
+        r0.read_line(x, 1, 0, c.cb());
       if (!h.run_until([&] { return fills.reads[x] == 1; }, 5000)) {
         h.fail(fmt("round %d: the miss never read memory", k));
         h.drain();
@@ -87,12 +90,10 @@ CHT_TEST(fill_error_merged) {
 
       // afterwards: a read fetches the line again and sees memory's old value
       int reads = fills.reads[x];
-      Txn again = blocking_read(h, r0, x << 6, 2, 0);
+      blocking_read(h, r0, x << 6, 2, 0);
       h.drain();
       if (fills.reads[x] == reads && !b.m.locate(x, bank, set, way))
         h.fail(fmt("round %d: a read after the failed fill neither read memory nor found the line", k));
-      (void)head;
-      (void)again;
     }
     if (b.m.failed_fills() != uint64_t(rounds)) h.fail(fmt("the model saw %llu failed fills, %d were injected", (unsigned long long)b.m.failed_fills(), rounds));
     note = fmt("%d failed fills, %d requests accepted before their fill failed, %llu answered SLVERR as their requests",
