@@ -70,6 +70,97 @@ Test                            Stimulus                                 Checks
                                 master that holds RREADY or BREADY low   the responses are held, all 24 after
 =============================== ======================================== ==========================================
 
+Interface rules
+~~~~~~~~~~~~~~~
+
+The tests below each check one rule of :doc:`interface` from the ports, with the reference model checking every
+response. The issue probe of the harness gives the cycle a request is admitted, and the tag rows are read through the
+backdoor.
+
+The reference model allows SLVERR for a legal request only as a request of a failed fill. Each such response must leave
+after the last beat of the failed read and be one of at most four for that read, and every one accepted after the read
+was sent must have been accepted no later than the response of another. Once every request open when the failed read
+was sent has answered, one of them must have answered SLVERR. A SLVERR read carries zero data on every beat, and every
+beat of a read carries the same RRESP. The ready model (``dv/model/ready_model.cpp``) predicts ARREADY, AWREADY and
+WREADY from the requests accepted, admitted and answered and the W beats taken before each cycle. The write data slots
+are freed at a point that the ports do not show, so AWREADY is checked only where the other conditions decide it or
+where the slots held are known to be all of them or fewer.
+
+=============================== ======================================== ==========================================
+Test                            Stimulus                                 Checks
+=============================== ======================================== ==========================================
+``reset_domain_registers``      every per-domain register written away   the per-domain registers at their reset
+                                from its reset value, then resets of one values from the first cycle after each
+                                to three cycles alone, under miss        reset, an APB write in that cycle, and
+                                traffic on slow memory, and with AXI     reads of the domains that had no quota,
+                                requests and an APB write waiting for    no ways or a cap of one line admitted and
+                                the first cycle                          installed as at reset
+``quota_write_cut``             quota writes with bits set above the     a quota judged on its cut value, refused
+                                field, and an occupancy cap likewise     writes changing nothing, the cap cut to
+                                                                         its line count
+``irq_set_during_clear``        a failed writeback answered a fixed time WB_ERROR never lost: set after a clear in
+                                after its data, and an IRQ_STATUS clear  the cycle the error sets it, ``o_irq``
+                                swept across the cycle the error sets    seen or the bit set for every offset
+                                the bit
+``error_no_side_effects``       every erroneous shape from valid         no memory access, no install or removal,
+                                domains, to a dirty cached line, to an   ``HIT_COUNT``, ``MISS_COUNT``,
+                                uncached line and behind a same-ID miss  ``OCCUPANCY`` and ``MSHR_IN_USE``
+                                                                         unchanged, data unchanged on read-back
+``same_id_waits_on_channel``    a request waiting without a token, then  no handshake for the second request while
+                                one of its direction and ID from another the first waits, the other direction
+                                domain or the error queue, and one of    served, both answered in order once the
+                                the other direction                      quota is raised
+``id_partition_full_writes``    four write IDs of one domain held by     a fifth write ID answered after the first
+                                partial-write misses on slow memory      of the four, that domain's reads and
+                                                                         another domain's writes not held back
+``config_second_cycle``         a quota raised from 0 under a waiting    the request admitted no earlier than the
+                                request, and a way mask flipped and a    second cycle after the access phase,
+                                cap of zero written while a miss arrives misses admitted from that cycle on
+                                every cycle                              installed in the new ways, none admitted
+                                                                         from the third cycle after the cap
+                                                                         installed
+``mshr_in_use_timing``          a miss admitted by a quota write, and    the read returns the admission exactly
+                                ``MSHR_IN_USE`` read with its access     when its access phase is two or more
+                                phase zero to three cycles after the     cycles after it
+                                admission
+``plru_victim``                 misses made to map to one set of the     a fill into a set with an invalid way
+                                bank the choice LFSR draws, until every  takes the lowest one, a fill into a full
+                                set is full and three times over, with   set takes the tree-PLRU victim of every
+                                read and write hits in between           access since the set was empty
+``cap_own_line_victim``         a domain at its cap of two lines, both   the other own line replaced after an
+                                in one set with another domain's lines   access to one, the one accessed last when
+                                and invalid ways, missing on lines whose the other is outside the mask, no invalid
+                                other candidates hold no own line        way or foreign line taken, nothing
+                                                                         installed with both outside the mask
+``cap_back_to_back_fills``       eight misses of a domain with a cap of   the domain never owning more lines than
+                                one or two lines, answered by memory in  its cap, in ``OCCUPANCY`` and in the
+                                the same few cycles                      arrays
+``fill_error_merged``           a fill failing with SLVERR or DECERR on  no line installed by the failed fill, a
+                                either beat, with whole-line, narrow and later read reading memory again
+                                WRAP reads and partial and whole-line
+                                writes of other IDs and domains sent
+                                while memory is slow
+``nonalloc_write_error_okay``   whole-line and partial writes of a       every BRESP OKAY and sent before memory's
+                                domain without ways, some with a second  answer, ``WB_ERROR`` and ``WB_ERR_ADDR``
+                                write merged, into memory writes         set, memory's line read back
+                                answered SLVERR or DECERR
+``ready_conditions``            a domain's queues filled behind a zero   ARREADY, AWREADY and WREADY in every
+                                quota, a same-ID request from another    cycle against the ready model, each
+                                domain, W beats held back behind four    condition of the table seen holding a
+                                writes, erroneous requests filling their ready low
+                                queue behind same-ID misses
+``random_ready``                random traffic with throttled valids and the same, in every cycle of the run
+                                readies, erroneous requests and a domain
+                                with one MSHR token
+``walk_moved_line_owner``       lines of one domain in the lower half of every line that another domain's miss
+                                the ways, read or partly written by a    moved during the walk still owned by the
+                                domain with the upper half right after   first domain and in its ways,
+                                ``STATUS.WALKING`` rises                 ``OCCUPANCY`` against the scan
+``rekey_walk_length``           an idle walk and one with 64 dirty       ``STATUS.WALKING`` polled back to back
+                                lines                                    bounds the walk at no less than
+                                                                         ``5 R SETS`` cycles
+=============================== ======================================== ==========================================
+
 Figures
 ~~~~~~~
 

@@ -72,6 +72,7 @@ void RefModel::reset_domains() {
   mask_.assign(n, h_.cfg.ways >= 32 ? 0xFFFFFFFFu : (1u << h_.cfg.ways) - 1);
   cap_.assign(n, uint32_t(h_.cfg.r * h_.cfg.sets * h_.cfg.ways));
   mask_union_.assign(n, 0);
+  mask_any_.assign(n, 0);
   cap_bound_.assign(n, 0);
   out_by_domain_.assign(n, 0);
 }
@@ -291,10 +292,77 @@ void RefModel::try_collapse(uint64_t line, LineState& ls) {
   ls.writes.erase(ls.writes.begin(), ls.writes.begin() + long(n));
 }
 
-bool RefModel::in_err_window(const LineState& ls, const Txn& t) const {
-  for (auto& w : ls.err_windows)
-    if (t.accept_cycle <= w.second && t.done_cycle >= w.first) return true;
-  return false;
+// A legal request answered SLVERR belongs to the last failed fill of its line whose read had
+// ended before the response, with at most four requests to one fill. Returns false when no such
+// fill explains the response.
+bool RefModel::fill_error_response(uint64_t line, LineState& ls, const Txn& t) {
+  char buf[400];
+  FailedFill* f = nullptr;
+  for (auto& x : ls.fails)
+    if (x.end <= t.first_cycle) f = &x;
+  if (!f) {
+    const char* why = ls.fails.empty() ? "no memory read of the line failed"
+                                       : "the response left before the failed read's last beat";
+    snprintf(buf, sizeof buf, "%s: answered SLVERR, expected OKAY (%s)", where(t).c_str(), why);
+    h_.fail(buf);
+    return false;
+  }
+  if (f->closed || f->members.size() >= 4) {
+    snprintf(buf, sizeof buf, "%s: answered SLVERR as request %zu of the fill that failed at cycle %llu, at most four",
+             where(t).c_str(), f->members.size() + 1, (unsigned long long)f->end);
+    h_.fail(buf);
+    return false;
+  }
+  f->members.push_back({t.serial, t.accept_cycle, t.done_cycle});
+  fill_error_responses_++;
+  (void)line;
+  return true;
+}
+
+// One of the requests open when the failed read was sent is the one whose miss sent it, so once
+// all of them have answered one must have answered SLVERR.
+void RefModel::check_heads(uint64_t line, LineState& ls) {
+  char buf[300];
+  for (auto& f : ls.fails) {
+    if (f.head_checked) continue;
+    bool open = false;
+    for (auto s : f.heads)
+      if (ls.open.count(s)) open = true;
+    if (open) continue;
+    f.head_checked = true;
+    bool head = false;
+    for (auto& m : f.members)
+      if (f.heads.count(m.serial)) head = true;
+    if (!head) {
+      snprintf(buf, sizeof buf,
+               "line %011llx: memory read sent at cycle %llu failed, and none of the %zu requests open when it was sent "
+               "answered SLVERR",
+               (unsigned long long)line, (unsigned long long)f.ar, f.heads.size());
+      h_.fail(buf);
+    }
+  }
+}
+
+// A request merges only while its fill still has a request to answer, so every request of a failed
+// fill other than the one that sent the read was accepted before another one's response.
+void RefModel::close_fill(uint64_t line, FailedFill& f) {
+  if (f.closed) return;
+  f.closed = true;
+  char buf[300];
+  for (auto& m : f.members) {
+    if (f.heads.count(m.serial)) continue;
+    bool waiting = false;
+    for (auto& o : f.members)
+      if (o.serial != m.serial && o.done >= m.accept) waiting = true;
+    if (!waiting) {
+      snprintf(buf, sizeof buf,
+               "line %011llx: serial %llu, accepted at cycle %llu after the last SLVERR response of the fill that failed "
+               "at cycle %llu, was answered SLVERR",
+               (unsigned long long)line, (unsigned long long)m.serial, (unsigned long long)m.accept,
+               (unsigned long long)f.end);
+      h_.fail(buf);
+    }
+  }
 }
 
 void RefModel::on_reset() {
@@ -302,7 +370,7 @@ void RefModel::on_reset() {
   touched_.clear();
   order_[0].clear();
   order_[1].clear();
-  dn_read_line_.clear();
+  dn_read_ar_.clear();
   dn_write_line_.clear();
   salts_.reset();
   rekey_pending_ = false;
@@ -321,11 +389,13 @@ void RefModel::on_up_accept(const Txn& t) {
   }
   legal_by_domain_[t.domain]++;
   out_by_domain_[t.domain]++;
+  for (size_t d = 0; d < mask_.size(); d++) mask_any_[d] |= mask_[d];
   mask_union_[t.domain] |= mask_[t.domain];
   cap_bound_[t.domain] = std::max(cap_bound_[t.domain], cap_[t.domain]);
   uint64_t line = line_of(t.addr);
   touched_.insert(line);
   LineState& ls = line_state(line);
+  ls.open[t.serial] = t.accept_cycle;
   if (t.write) {
     PendingWrite w;
     w.serial = t.serial;
@@ -384,7 +454,7 @@ void RefModel::on_up_done(const Txn& t) {
   out_by_domain_[t.domain]--;
   uint64_t line = line_of(t.addr);
   LineState& ls = line_state(line);
-  bool err_ok = in_err_window(ls, t);
+  ls.open.erase(t.serial);
 
   if (t.write) {
     auto it = std::find_if(ls.writes.begin(), ls.writes.end(), [&](const PendingWrite& w) { return w.serial == t.serial; });
@@ -392,12 +462,16 @@ void RefModel::on_up_done(const Txn& t) {
     if (resp == RESP_OKAY) {
       if (it != ls.writes.end()) it->b_cycle = t.done_cycle;
     } else {
-      if (!(resp == RESP_SLVERR && err_ok)) {
-        snprintf(buf, sizeof buf, "%s: BRESP %u, expected OKAY", where(t).c_str(), resp);
+      if (resp != RESP_SLVERR) {
+        snprintf(buf, sizeof buf, "%s: BRESP %u, expected OKAY or SLVERR", where(t).c_str(), resp);
         h_.fail(buf);
+      } else {
+        fill_error_response(line, ls, t);
       }
+      // a write of a failed fill is never performed
       if (it != ls.writes.end()) ls.writes.erase(it);
     }
+    check_heads(line, ls);
     try_collapse(line, ls);
     return;
   }
@@ -412,19 +486,37 @@ void RefModel::on_up_done(const Txn& t) {
     try_collapse(line, ls);
     return;
   }
-  bool any_err = false;
+  // every beat carries the response of the read: OKAY, or SLVERR with zero data for a failed fill
+  bool any_err = false, mixed = false;
   for (size_t k = 0; k < t.resp.size(); k++) {
+    if (t.resp[k] != t.resp[0]) mixed = true;
     if (t.resp[k] == RESP_OKAY) continue;
     any_err = true;
-    if (!(t.resp[k] == RESP_SLVERR && err_ok)) {
-      snprintf(buf, sizeof buf, "%s: beat %zu RRESP %u, expected OKAY", where(t).c_str(), k, t.resp[k]);
+    if (t.resp[k] != RESP_SLVERR) {
+      snprintf(buf, sizeof buf, "%s: beat %zu RRESP %u, expected OKAY or SLVERR", where(t).c_str(), k, t.resp[k]);
       h_.fail(buf);
     }
   }
+  if (mixed) {
+    snprintf(buf, sizeof buf, "%s: RRESP differs between the beats of one read", where(t).c_str());
+    h_.fail(buf);
+  }
   if (any_err) {
+    for (size_t k = 0; k < t.rdata.size(); k++) {
+      bool zero = true;
+      for (auto x : t.rdata[k])
+        if (x) zero = false;
+      if (!zero) {
+        snprintf(buf, sizeof buf, "%s: beat %zu answered SLVERR with non-zero data", where(t).c_str(), k);
+        h_.fail(buf);
+      }
+    }
+    if (!mixed) fill_error_response(line, ls, t);
+    check_heads(line, ls);
     try_collapse(line, ls);
     return;
   }
+  check_heads(line, ls);
   if (ls.unknown) {
     reads_unchecked_++;
     try_collapse(line, ls);
@@ -488,14 +580,28 @@ void RefModel::on_up_done(const Txn& t) {
   try_collapse(line, ls);
 }
 
+void RefModel::on_dn_ar(uint8_t id, uint64_t addr, uint8_t len, uint8_t size, uint8_t burst) {
+  (void)addr;
+  (void)len;
+  (void)size;
+  (void)burst;
+  dn_read_ar_[id] = h_.cycle();
+}
+
 void RefModel::on_dn_read_done(uint8_t id, uint64_t line, const Line& data, uint8_t resp) {
   (void)data;
-  auto it = dn_read_line_.find(id);
-  uint64_t from = it != dn_read_line_.end() ? it->second : 0;
-  if (resp != RESP_OKAY) {
-    LineState& ls = line_state(line);
-    ls.err_windows.push_back({from, h_.cycle() + 4000});
-  }
+  if (resp == RESP_OKAY) return;
+  LineState& ls = line_state(line);
+  for (auto& f : ls.fails) close_fill(line, f);
+  FailedFill f;
+  auto it = dn_read_ar_.find(id);
+  f.ar = it != dn_read_ar_.end() ? it->second : 0;
+  f.end = h_.cycle();
+  for (auto& o : ls.open)
+    if (o.second < f.ar) f.heads.insert(o.first);
+  ls.fails.push_back(f);
+  failed_fills_++;
+  check_heads(line, ls);
 }
 
 void RefModel::on_dn_aw(uint8_t id, uint64_t addr, uint8_t len, uint8_t size, uint8_t burst) {
@@ -590,6 +696,8 @@ void RefModel::on_apb(uint32_t addr, bool write, uint32_t wdata, uint32_t rdata,
     if (off == reg::WAY_MASK) {
       mask_[d] = wdata & (h_.cfg.ways >= 32 ? 0xFFFFFFFFu : (1u << h_.cfg.ways) - 1);
       if (out_by_domain_[d] > 0) mask_union_[d] |= mask_[d];
+      for (int o : out_by_domain_)
+        if (o > 0) mask_any_[d] |= mask_[d];
     } else if (off == reg::OCC_CAP) {
       cap_[d] = wdata;
       if (out_by_domain_[d] > 0) cap_bound_[d] = std::max(cap_bound_[d], cap_[d]);
@@ -679,11 +787,10 @@ int RefModel::scan_arrays(bool quiet) {
           continue;
         }
         occ_[size_t(wi.owner)]++;
-        // a line moved by a re-key keeps its owner but is placed by the probing domain's
-        // fill, so after a re-key any domain's masks may hold it
+        // a line moved during a walk keeps its owner and is placed within the owner's mask of
+        // that time, while another domain's miss was outstanding
         uint32_t allowed = mask_union_[size_t(wi.owner)];
-        if (rekeyed_)
-          for (auto m : mask_union_) allowed |= m;
+        if (rekeyed_) allowed |= mask_any_[size_t(wi.owner)];
         if (!((allowed >> w) & 1)) {
           snprintf(buf, sizeof buf, "scan: bank %d set %d way %d owned by domain %d, outside every WAY_MASK it had (%x)", b,
                    s, w, wi.owner, mask_union_[size_t(wi.owner)]);
@@ -813,6 +920,10 @@ int RefModel::check_data() {
 
 int RefModel::final_check() {
   int before = h_.errors();
+  for (auto& kv : lines_) {
+    for (auto& f : kv.second.fails) close_fill(kv.first, f);
+    check_heads(kv.first, kv.second);
+  }
   scan_arrays();
   check_data();
   char buf[200];
@@ -823,13 +934,11 @@ int RefModel::final_check() {
       snprintf(buf, sizeof buf, "OCCUPANCY[%d] reads %u, the arrays hold %d lines of that owner", d, occ, occ_[size_t(d)]);
       h_.fail(buf);
     }
-    // every legal request counts once as a hit or a miss; whether erroneous requests of a
-    // valid domain count is not specified, so they may or may not
+    // every legal request counts once as a hit or a miss, and erroneous ones count in neither
     uint64_t hits = h_.apb_rd(reg::dom(d, reg::HIT_COUNT));
     uint64_t misses = h_.apb_rd(reg::dom(d, reg::MISS_COUNT));
     uint64_t lo = legal_by_domain_[size_t(d)] & 0xFFFFFFFFull;
-    uint64_t hi = lo + erroneous_by_domain_[size_t(d)];
-    if ((lo >> 32) == 0 && hi < (1ull << 32) && (hits + misses < lo || hits + misses > hi)) {
+    if (((hits + misses) & 0xFFFFFFFFull) != lo) {
       snprintf(buf, sizeof buf, "HIT_COUNT[%d] + MISS_COUNT[%d] = %llu, the domain had %llu legal and %llu erroneous requests",
                d, d, (unsigned long long)(hits + misses), (unsigned long long)lo,
                (unsigned long long)erroneous_by_domain_[size_t(d)]);
