@@ -28,33 +28,47 @@ module cht_order_tickets
 );
 
   seq_t [1:0][ORDER_SLOTS-1:0] issue_r;
+  seq_t [1:0][ORDER_SLOTS-1:0] issue_nxt;
   seq_t [1:0][ORDER_SLOTS-1:0] done_r;
+  seq_t [1:0][ORDER_SLOTS-1:0] done_nxt;
+  logic [1:0][ORDER_SLOTS-1:0] take;
+  logic [1:0][ORDER_SLOTS-1:0] pipe_commit;
+  logic [1:0][ORDER_SLOTS-1:0] mshr_commit;
 
   // A ticket is taken at the issue count of its slot and committed at the done count, so the
   // counter that moves loads the ticket plus one. The callers bring that successor from
   // registers, and the tickets themselves are only checked.
 
   // counters are never cleared, so a reused slot carries on from issue == done
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      issue_r <= '0;
-      done_r  <= '0;
-    end else begin
-      for (int w = 0; w < 2; w++) begin
-        for (int s = 0; s < ORDER_SLOTS; s++) begin
-          if (i_take_valid && (i_take_write == w[0]) && (i_take_slot == order_slot_t'(s))) begin
-            issue_r[w][s] <= i_take_next;
-          end
-          if (i_pipe_commit_valid && (i_pipe_commit_write == w[0]) &&
-              (i_pipe_commit_slot == order_slot_t'(s))) begin
-            done_r[w][s] <= i_pipe_commit_next;
-          end else if (i_mshr_commit_valid && (i_mshr_commit_write == w[0]) &&
-                       (i_mshr_commit_slot == order_slot_t'(s))) begin
-            done_r[w][s] <= i_mshr_commit_next;
-          end
-        end
+  always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      for (int s = 0; s < ORDER_SLOTS; s++) begin
+        take[w][s] = i_take_valid && (i_take_write == w[0]) && (i_take_slot == order_slot_t'(s));
+        pipe_commit[w][s] = i_pipe_commit_valid && (i_pipe_commit_write == w[0]) &&
+            (i_pipe_commit_slot == order_slot_t'(s));
+        mshr_commit[w][s] = i_mshr_commit_valid && (i_mshr_commit_write == w[0]) &&
+            (i_mshr_commit_slot == order_slot_t'(s));
       end
     end
+  end
+
+  // The reset and the write selects are folded into one and-or term per bit, since flops
+  // without an enable otherwise take a hold mux and a reset gate for every bit.
+  always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      for (int s = 0; s < ORDER_SLOTS; s++) begin
+        issue_nxt[w][s] = (i_take_next & {SEQ_BITS{i_rst_n && take[w][s]}}) |
+            (issue_r[w][s] & {SEQ_BITS{i_rst_n && !take[w][s]}});
+        done_nxt[w][s] = (i_pipe_commit_next & {SEQ_BITS{i_rst_n && pipe_commit[w][s]}}) |
+            (i_mshr_commit_next & {SEQ_BITS{i_rst_n && !pipe_commit[w][s] && mshr_commit[w][s]}}) |
+            (done_r[w][s] & {SEQ_BITS{i_rst_n && !pipe_commit[w][s] && !mshr_commit[w][s]}});
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    issue_r <= issue_nxt;
+    done_r  <= done_nxt;
   end
 
   // lookups of the compare stage's slot and of a ticket loaded from the target rows
