@@ -98,6 +98,7 @@ module cht_mshr_entry
 
   localparam mshr_idx_t SELF = mshr_idx_t'(INDEX);
   localparam int unsigned COUNT_BITS = TARGET_BITS + 1;
+  localparam int unsigned TICKET_BITS = $bits(target_ticket_t);
 
   typedef enum logic [3:0] {
     ST_FREE,
@@ -150,6 +151,10 @@ module cht_mshr_entry
   logic                            head_error_r;
   owner_t                          head_domain_r;
   target_ticket_t                  next_ticket_r;
+  target_ticket_t                  next_ticket_nxt;
+  logic                            ticket_take;
+  logic                            ticket_load;
+  logic                            ticket_keep;
   logic                            loading_r;
   logic                            loading_nxt;
   logic                            retried_r;
@@ -445,13 +450,17 @@ module cht_mshr_entry
   end
 
   // next ticket, written before the entry asks for service
+  // The selects are one and-or term per bit, which maps to fewer cells than a mux chain into
+  // flops without an enable.
+  assign ticket_take = fresh;
+  assign ticket_load = !fresh && loading_r;
+  assign ticket_keep = !fresh && !loading_r;
+  assign next_ticket_nxt = (TICKET_BITS'({i_incoming.is_write, i_incoming.ticket}) &
+                            {TICKET_BITS{ticket_take}}) |
+      (i_load_ticket & {TICKET_BITS{ticket_load}}) | (next_ticket_r & {TICKET_BITS{ticket_keep}});
+
   always_ff @(posedge i_clk) begin
-    if (fresh) begin
-      next_ticket_r.is_write <= i_incoming.is_write;
-      next_ticket_r.ticket   <= i_incoming.ticket;
-    end else if (loading_r) begin
-      next_ticket_r <= i_load_ticket;
-    end
+    next_ticket_r <= next_ticket_nxt;
   end
 
   // error bit of target 0, for a held push and the release
