@@ -492,23 +492,25 @@ there is one write a cycle.
 =========== ====================== ================================== ===========================================
 RAM         Rows                   Contents                           Read
 =========== ====================== ================================== ===========================================
-target      MSHRS x TARGETS        request fields and ticket          served target, at the service pick
-ticket      MSHRS x TARGETS        direction and ticket               target behind the served one, at the pick
+target      MSHRS x TARGETS        request fields and ticket          served target, in the service cycle
+pick ticket MSHRS x TARGETS        ticket                             picked target, in the pick cycle
+ticket      MSHRS x TARGETS        direction and ticket               target behind the served one, in the service
+                                                                      cycle
 head        MSHRS                  target 0 and the line              at the REPLAY or PROBE_OLD pick
 AR line     MSHRS                  line                               at the AR pick
 FILL line   MSHRS                  line                               at the FILL pick
 =========== ====================== ================================== ===========================================
 
-The head and line RAMs are written only for target 0. In the 256 KiB build the RAMs are two fakeregfile_128x64 and four
-fakeregfile_32x46 macros. Each entry keeps in flops what its request and due vectors need every cycle: the state, the line for the CAMs, the WAIT chain pointer, the writeback hazard bits and stale flag, the target and served counts, the
+The head and line RAMs are written only for target 0. In the 256 KiB build the RAMs are three fakeregfile_128x64 and
+four fakeregfile_32x46 macros. Each entry keeps in flops what its request and due vectors need every cycle: the state, the line for the CAMs, the WAIT chain pointer, the writeback hazard bits and stale flag, the target and served counts, the
 direction and ticket of its next target, and the error bit and domain of target 0 for a held push and for the release.
 
 The next target of an entry is due when its ticket equals the done counter of its slot. The entry keeps this as a flag
 rather than reading the done counters every cycle. A commit advances the done counter of one slot, so it makes due only
 the ticket one above the committed one. The pipeline's commit and the file's commit of a cycle are broadcast with that
 ticket, and an entry whose next target holds it sets its flag. The pipeline's successor is formed at the compare stage
-and held in the view registers. The service's successor is formed once, in the service cycle, from the ticket held in
-the pick register, so no entry keeps an incrementer of its own. The order table loads the same successors into its
+and held in the view registers. The service's successor is formed once, in the service cycle, from the ticket read at
+the pick, so no entry keeps an incrementer of its own. The order table loads the same successors into its
 counters. A target that becomes the next one is looked up once,
 with the commits of the same cycle taken into account. A target written by the decision uses the decide stage's
 lookup of the op's slot. The ticket behind a served target arrives from the ticket RAM a cycle after the pick and is
@@ -544,7 +546,9 @@ simulation.
 Targets are served from the fill buffer before the FILL, one at a time, each when it is due and its response space and a
 command slot are reserved: a read target returns the fill buffer line, a write target merges its bytes into it.
 Service takes three cycles. In the pick cycle the service picker chooses a due target whose response space and command
-slot are available (see the credit rules above), and registers the entry with the target's row index and ticket.
+slot are available (see the credit rules above), registers the entry with the target's row index and direction, and
+reads the target's ticket from the pick ticket RAM. A picked entry's row is not written in its pick cycle, so the row
+read equals the entry's next ticket (``a_serve_registers``).
 The entry in service is left out. In the service cycle the file reserves the R or B space, commits the
 ticket, advances the entry and reads the target's row, all from the pick register. The last target of a failed fill is
 dropped in the service cycle when the op at the decide stage has the entry's line (the claim register), because a merge

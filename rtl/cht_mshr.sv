@@ -213,7 +213,8 @@ module cht_mshr
   logic                            serve_valid;
   mshr_idx_t                       serve_pick;
   target_idx_t                     serve_index_r;
-  target_ticket_t                  serve_ticket_r;
+  logic                            serve_write_r;
+  ticket_t                         serve_row_ticket;
   seq_t                            serve_succ;
   logic                            release_pick_valid;
   mshr_idx_t                       release_pick;
@@ -430,6 +431,20 @@ module cht_mshr
       .i_wdata(incoming)
   );
 
+  // the ticket of the picked target, for its service a cycle later
+  cht_ram_1r1w #(
+      .DEPTH(MSHRS * TARGETS),
+      .WIDTH($bits(ticket_t))
+  ) u_serve_ticket_ram (
+      .i_clk  (i_clk),
+      .i_re   (pick_valid),
+      .i_raddr({pick_index, next_index[pick_index]}),
+      .o_rdata(serve_row_ticket),
+      .i_we   (target_write),
+      .i_waddr({decision.entry, write_index}),
+      .i_wdata(incoming.ticket)
+  );
+
   // the ticket behind the served target, for the entry to load a cycle later
   cht_ram_1r1w #(
       .DEPTH(MSHRS * TARGETS),
@@ -447,11 +462,11 @@ module cht_mshr
   // due tracking
   // A commit makes the ticket one above it due. A target that becomes the next one of its entry
   // looks up its slot once: the decision's target through the decide stage's lookup, the target
-  // behind a served one when its ticket arrives from the rows. Both commits broadcast the
-  // successor of their ticket from registers, the pipeline's from the view and the service's
-  // from its pick.
-  assign serve_ticket = serve_ticket_r;
-  assign serve_succ   = serve_ticket_r.ticket.seq + 1'b1;
+  // behind a served one when its ticket arrives from the rows. The pipeline's commit broadcasts
+  // the successor of its ticket from the view registers, and the service's adds one to the
+  // ticket read at its pick.
+  assign serve_ticket = {serve_write_r, serve_row_ticket};
+  assign serve_succ   = serve_row_ticket.seq + 1'b1;
   // a row that no entry loads may never have been written
   assign load_ticket  = (mcmd_valid_r && loading[mcmd_entry_r]) ? load_row : '0;
 
@@ -790,10 +805,10 @@ module cht_mshr
     end
   end
 
-  // the picked target's row index and ticket, which hold until its service
+  // the picked target's row index and direction, its ticket is read from the rows at the pick
   always_ff @(posedge i_clk) begin
     serve_index_r     <= next_index[pick_index];
-    serve_ticket_r    <= next_ticket[pick_index];
+    serve_write_r     <= next_write[pick_index];
     serve_fail_last_r <= fill_error[pick_index] && last[pick_index];
   end
 
@@ -1003,7 +1018,7 @@ module cht_mshr
     (DQ_FREE_BITS + 1)'(i_dq_free) >= dq_booked);
   a_serve_registers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    serve_pick_valid |-> (serve_ticket_r == next_ticket[serve_pick]) &&
+    serve_pick_valid |-> (serve_ticket == next_ticket[serve_pick]) &&
       (serve_index_r == next_index[serve_pick]));
   a_view_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
