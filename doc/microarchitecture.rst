@@ -41,6 +41,8 @@ cht_dom_alloc     victim choice at FILL (way masks, occupancy caps, own-line evi
 cht_hash          one Toeplitz hasher, one AND level and a XOR tree
 cht_mshr          MSHR entries, line CAM, target lists, order tickets, WAIT chains, writeback hazards, downstream
                   AR, target service, FILL, REPLAY and PROBE_OLD requests
+                  contains MSHRS instances of cht_mshr_entry, cht_order_tickets, cht_mshr_offer (AR, FILL and
+                  REPLAY offers) and cht_mshr_serve (target service)
 cht_data_path     data array, fill buffer, writeback buffer, in-order command queue, address restoration,
                   downstream AW, W, B and R
 cht_salt_mgr      TRNG intake, salts and key streams for both epochs, candidate LFSR seed, epoch flip, re-key

@@ -25,8 +25,8 @@ hazard_check: abc bmc3
 cover_check: smtbmc yices
 
 [script]
-deep: read_slang -D CHT_R=2 -D CHT_WAYS=2 -D CHT_MSHRS=2 -D CHT_DOMAINS=2 -D CHT_CAPACITY_KIB=1 cht_pkg.sv cht_ram_1r1w.sv cht_tag_arb.sv cht_tag_decide.sv cht_order_tickets.sv cht_mshr_pick.sv cht_mshr_entry.sv cht_mshr_offer.sv cht_mshr.sv cht_mshr_sva.sv cht_mshr_formal.sv --top cht_mshr_formal
-wide: read_slang -D CHT_R=2 -D CHT_WAYS=2 -D CHT_MSHRS=4 -D CHT_DOMAINS=2 -D CHT_CAPACITY_KIB=1 cht_pkg.sv cht_ram_1r1w.sv cht_tag_arb.sv cht_tag_decide.sv cht_order_tickets.sv cht_mshr_pick.sv cht_mshr_entry.sv cht_mshr_offer.sv cht_mshr.sv cht_mshr_sva.sv cht_mshr_formal.sv --top cht_mshr_formal
+deep: read_slang -D CHT_R=2 -D CHT_WAYS=2 -D CHT_MSHRS=2 -D CHT_DOMAINS=2 -D CHT_CAPACITY_KIB=1 cht_pkg.sv cht_ram_1r1w.sv cht_tag_arb.sv cht_tag_decide.sv cht_order_tickets.sv cht_mshr_pick.sv cht_mshr_entry.sv cht_mshr_offer.sv cht_mshr_serve.sv cht_mshr.sv cht_mshr_sva.sv cht_mshr_formal.sv --top cht_mshr_formal
+wide: read_slang -D CHT_R=2 -D CHT_WAYS=2 -D CHT_MSHRS=4 -D CHT_DOMAINS=2 -D CHT_CAPACITY_KIB=1 cht_pkg.sv cht_ram_1r1w.sv cht_tag_arb.sv cht_tag_decide.sv cht_order_tickets.sv cht_mshr_pick.sv cht_mshr_entry.sv cht_mshr_offer.sv cht_mshr_serve.sv cht_mshr.sv cht_mshr_sva.sv cht_mshr_formal.sv --top cht_mshr_formal
 prep -top cht_mshr_formal
 line_check: chformal -assert -remove c:* c:*a_unique_line %d
 target_check: chformal -assert -remove c:*a_unique_line c:*after_writeback %u
@@ -46,6 +46,7 @@ wide_covers: chformal -cover -remove c:*c_fill c:*c_fill_retry c:*c_reuse_same_l
 ../rtl/cht_mshr_pick.sv
 ../rtl/cht_mshr_entry.sv
 ../rtl/cht_mshr_offer.sv
+../rtl/cht_mshr_serve.sv
 ../rtl/cht_mshr.sv
 ../dv/sva/cht_mshr_sva.sv
 cht_mshr_formal.sv

@@ -24,6 +24,7 @@ rtl/cht_order_tickets.sv
 rtl/cht_mshr_pick.sv
 rtl/cht_mshr_entry.sv
 rtl/cht_mshr_offer.sv
+rtl/cht_mshr_serve.sv
 rtl/cht_mshr.sv
 rtl/cht_dp_restore.sv
 rtl/cht_dp_fill_buf.sv

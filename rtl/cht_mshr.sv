@@ -73,10 +73,6 @@ module cht_mshr
     output owner_t o_release_domain
 );
 
-  localparam int unsigned R_FREE_BITS = $clog2(RQ_LINES + 1);
-  localparam int unsigned B_FREE_BITS = $clog2(BQ_DEPTH + 1);
-  localparam int unsigned DQ_FREE_BITS = $clog2(DQ_DEPTH + 1);
-
   // Payloads are qualified by their valid bits, because the registers behind them are not reset.
   // The decision and the writeback lines are used as they are, since every use is gated by a valid.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -135,8 +131,6 @@ module cht_mshr
   logic                            serve_end_valid;
   logic           [     MSHRS-1:0] claim;
   logic           [     MSHRS-1:0] wait_match;
-  logic           [     MSHRS-1:0] serve_candidate;
-  logic           [     MSHRS-1:0] next_write;
 
   logic           [WB_ENTRIES-1:0] wb_match;
   logic                            alloc_decision;
@@ -205,17 +199,7 @@ module cht_mshr
   logic                            ahead_wait;
   logic                            ahead_taken;
 
-  logic                            pick_valid;
-  mshr_idx_t                       pick_index;
-  logic                            serve_pick_valid;
-  logic                            serve_fail_last_r;
-  logic                            serve_cancel;
-  logic                            serve_valid;
-  mshr_idx_t                       serve_pick;
-  target_idx_t                     serve_index_r;
-  logic                            serve_write_r;
-  ticket_t                         serve_row_ticket;
-  seq_t                            serve_succ;
+  // token release
   logic                            release_pick_valid;
   mshr_idx_t                       release_pick;
   logic                            release_valid_r;
@@ -235,30 +219,16 @@ module cht_mshr
   logic                            load_due;
   logic           [           1:0] due_valid;
   target_ticket_t [           1:0] due_ticket;
-  target_ticket_t                  serve_ticket;
-  target_ticket_t                  load_row;
   target_ticket_t                  load_ticket;
   seq_t                            load_done;
 
-  // service, picked in one cycle and issued in the next
-  logic                            r_space;
-  logic                            b_space;
-  logic                            r_booked;
-  logic                            b_booked;
-  logic                            r_call_r;
-  logic                            b_call_r;
-  logic           [     MSHRS-1:0] call;
-  logic                            dq_space;
-  logic           [DQ_FREE_BITS:0] dq_booked;
+  // commits, takes and service
   logic                            pipe_commit;
   logic                            take_ticket;
-  mcmd_e                           serve_kind;
-  logic                            mcmd_valid_r;
-  mshr_idx_t                       mcmd_entry_r;
-  mcmd_e                           mcmd_kind_r;
-  logic                            mcmd_error_r;
-  logic                            mcmd_last_r;
-  mshr_target_t                    served_row;
+  logic                            serve_valid;
+  mshr_idx_t                       serve_pick;
+  target_ticket_t                  serve_ticket;
+  seq_t                            serve_succ;
 
   // qualified payloads
   always_comb begin
@@ -416,60 +386,12 @@ module cht_mshr
     end
   end
 
-  // every target for the service reader, while the offer path keeps its own copies of the
-  // heads and lines
-  cht_ram_1r1w #(
-      .DEPTH(MSHRS * TARGETS),
-      .WIDTH($bits(mshr_target_t))
-  ) u_target_ram (
-      .i_clk  (i_clk),
-      .i_re   (serve_valid),
-      .i_raddr({serve_pick, serve_index_r}),
-      .o_rdata(served_row),
-      .i_we   (target_write),
-      .i_waddr({decision.entry, write_index}),
-      .i_wdata(incoming)
-  );
-
-  // the ticket of the picked target, for its service a cycle later
-  cht_ram_1r1w #(
-      .DEPTH(MSHRS * TARGETS),
-      .WIDTH($bits(ticket_t))
-  ) u_serve_ticket_ram (
-      .i_clk  (i_clk),
-      .i_re   (pick_valid),
-      .i_raddr({pick_index, next_index[pick_index]}),
-      .o_rdata(serve_row_ticket),
-      .i_we   (target_write),
-      .i_waddr({decision.entry, write_index}),
-      .i_wdata(incoming.ticket)
-  );
-
-  // the ticket behind the served target, for the entry to load a cycle later
-  cht_ram_1r1w #(
-      .DEPTH(MSHRS * TARGETS),
-      .WIDTH($bits(target_ticket_t))
-  ) u_ticket_ram (
-      .i_clk  (i_clk),
-      .i_re   (serve_valid),
-      .i_raddr({serve_pick, serve_index_r + 1'b1}),
-      .o_rdata(load_row),
-      .i_we   (target_write),
-      .i_waddr({decision.entry, write_index}),
-      .i_wdata({incoming.is_write, incoming.ticket})
-  );
-
   // due tracking
   // A commit makes the ticket one above it due. A target that becomes the next one of its entry
   // looks up its slot once: the decision's target through the decide stage's lookup, the target
   // behind a served one when its ticket arrives from the rows. The pipeline's commit broadcasts
   // the successor of its ticket from the view registers, and the service's adds one to the
   // ticket read at its pick.
-  assign serve_ticket = {serve_write_r, serve_row_ticket};
-  assign serve_succ   = serve_row_ticket.seq + 1'b1;
-  // a row that no entry loads may never have been written
-  assign load_ticket  = (mcmd_valid_r && loading[mcmd_entry_r]) ? load_row : '0;
-
   always_comb begin
     due_valid[0] = pipe_commit;
     due_ticket[0].is_write = decision.req.is_write;
@@ -674,8 +596,6 @@ module cht_mshr
       ((decision.kind == DEC_FILL) || (decision.kind == DEC_FILL_BYPASS));
   assign dec_wait_end = decision.valid && (decision.op == OP_REPLAY) &&
       (decision.kind != DEC_WAIT) && (decision.kind != DEC_NONE);
-  assign serve_end_valid = serve_valid && !held[serve_pick] && fill_error[serve_pick] &&
-      last[serve_pick];
 
   // A writeback entry is allocated at the edge after a decision that writes a line back. Only
   // FILL and WALK ops write lines back, and their kinds come from the early decision alone, so the
@@ -732,144 +652,46 @@ module cht_mshr
   );
 
   // target service, one due target a cycle
-  // A target is picked a cycle ahead and served from the pick register. The service reserves
-  // response space, commits the ticket and updates the entry, and its command leaves a cycle later
-  // with the target's row.
-  // Response space is shared as the command slots are, and both sides count the arbiter's
-  // reservation register and the pick register. A due target raises a registered call for its
-  // direction. While the call is up the tag arbiter leaves the last R or B entry, and the pick may
-  // take it. Without a call the arbiter may take the last entry, so the pick then needs two.
-  always_comb begin
-    for (int e = 0; e < MSHRS; e++) begin
-      call[e] = serve_request[e] && due[e];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r_call_r <= 1'b0;
-      b_call_r <= 1'b0;
-    end else begin
-      r_call_r <= (call & ~next_write) != '0;
-      b_call_r <= (call & next_write) != '0;
-    end
-  end
-
-  assign r_booked = serve_pick_valid && !serve_ticket.is_write;
-  assign b_booked = serve_pick_valid && serve_ticket.is_write;
-  assign r_space = (R_FREE_BITS + 1)'(i_r_free) >= (R_FREE_BITS + 1)'(i_tag_rsv_r) +
-      (R_FREE_BITS + 1)'(r_booked) + (R_FREE_BITS + 1)'(!r_call_r) + (R_FREE_BITS + 1)'(1);
-  assign b_space = (B_FREE_BITS + 1)'(i_b_free) >= (B_FREE_BITS + 1)'(i_tag_rsv_b) +
-      (B_FREE_BITS + 1)'(b_booked) + (B_FREE_BITS + 1)'(!b_call_r) + (B_FREE_BITS + 1)'(1);
-  assign o_r_booked = r_booked;
-  assign o_b_booked = b_booked;
-  assign o_r_call = r_call_r;
-  assign o_b_call = b_call_r;
-
-  // The tag arbiter issues only while two command slots remain after every reservation in flight,
-  // and service may take the last one. The free count shows an arbiter issue, a pick and a
-  // command only after the command register, so both sides count these registers.
-  assign dq_booked = (DQ_FREE_BITS + 1)'(i_tag_issue) + (DQ_FREE_BITS + 1)'(serve_pick_valid) +
-      (DQ_FREE_BITS + 1)'(mcmd_valid_r);
-  assign dq_space = (DQ_FREE_BITS + 1)'(i_dq_free) > dq_booked;
-
-  assign o_dq_rsv = 2'(serve_pick_valid) + 2'(mcmd_valid_r);
-
-  // the entry in service is left out
-  always_comb begin
-    for (int e = 0; e < MSHRS; e++) begin
-      next_write[e] = next_ticket[e].is_write;
-      serve_candidate[e] = serve_request[e] && due[e] && dq_space && !serve_grant[e] &&
-          (next_ticket[e].is_write ? b_space : r_space);
-    end
-  end
-
-  cht_mshr_pick #(
-      .COUNT(MSHRS)
-  ) u_serve_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(serve_candidate),
-      .i_advance(pick_valid),
-      .o_valid  (pick_valid),
-      .o_index  (pick_index)
+  cht_mshr_serve u_serve (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_write          (target_write),
+      .i_write_entry    (decision.entry),
+      .i_write_index    (write_index),
+      .i_incoming       (incoming),
+      .i_serve_request  (serve_request),
+      .i_due            (due),
+      .i_next_ticket    (next_ticket),
+      .i_next_index     (next_index),
+      .i_held           (held),
+      .i_head_error     (head_error),
+      .i_fill_error     (fill_error),
+      .i_last           (last),
+      .i_loading        (loading),
+      .i_claim          (claim),
+      .i_r_free         (i_r_free),
+      .i_b_free         (i_b_free),
+      .i_tag_rsv_r      (i_tag_rsv_r),
+      .i_tag_rsv_b      (i_tag_rsv_b),
+      .o_rsv_r          (o_rsv_r),
+      .o_rsv_b          (o_rsv_b),
+      .o_r_booked       (o_r_booked),
+      .o_b_booked       (o_b_booked),
+      .o_r_call         (o_r_call),
+      .o_b_call         (o_b_call),
+      .i_dq_free        (i_dq_free),
+      .i_tag_issue      (i_tag_issue),
+      .o_dq_rsv         (o_dq_rsv),
+      .o_serve_valid    (serve_valid),
+      .o_serve_entry    (serve_pick),
+      .o_serve_grant    (serve_grant),
+      .o_serve_ticket   (serve_ticket),
+      .o_serve_next     (serve_succ),
+      .o_serve_end_valid(serve_end_valid),
+      .o_load_ticket    (load_ticket),
+      .o_mcmd_valid     (o_mcmd_valid),
+      .o_mcmd           (o_mcmd)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      serve_pick_valid <= 1'b0;
-      serve_pick       <= '0;
-    end else begin
-      serve_pick_valid <= pick_valid;
-      serve_pick       <= pick_index;
-    end
-  end
-
-  // the picked target's row index and direction, its ticket is read from the rows at the pick
-  always_ff @(posedge i_clk) begin
-    serve_index_r     <= next_index[pick_index];
-    serve_write_r     <= next_write[pick_index];
-    serve_fail_last_r <= fill_error[pick_index] && last[pick_index];
-  end
-
-  // The last target of a failed fill closes its entry, so its service is dropped when the decide
-  // stage may merge behind it. The check is made at the service from the claim register, to keep
-  // the line CAM of the compare stage off the pick, and the target is picked again later.
-  assign serve_cancel = serve_fail_last_r && claim[serve_pick];
-  assign serve_valid  = serve_pick_valid && !serve_cancel;
-
-  always_comb begin
-    serve_kind = serve_ticket.is_write ? MCMD_SERVE_WRITE : MCMD_SERVE_READ;
-    if (held[serve_pick]) begin
-      if (head_error[serve_pick]) begin
-        serve_kind = MCMD_PUSH_ERR;
-      end else if (serve_ticket.is_write) begin
-        serve_kind = MCMD_PUSH_B;
-      end
-    end
-    for (int e = 0; e < MSHRS; e++) begin
-      serve_grant[e] = serve_valid && (serve_pick == mshr_idx_t'(e));
-    end
-  end
-
-  assign o_rsv_r = serve_valid && !serve_ticket.is_write;
-  assign o_rsv_b = serve_valid && serve_ticket.is_write;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mcmd_valid_r <= 1'b0;
-      mcmd_entry_r <= '0;
-      mcmd_kind_r  <= MCMD_SERVE_READ;
-      mcmd_error_r <= 1'b0;
-      mcmd_last_r  <= 1'b0;
-    end else begin
-      mcmd_valid_r <= serve_valid;
-      mcmd_entry_r <= serve_pick;
-      mcmd_kind_r <= serve_kind;
-      mcmd_error_r <= held[serve_pick] ? head_error[serve_pick] : fill_error[serve_pick];
-      mcmd_last_r  <= held[serve_pick] ? !serve_ticket.is_write && !head_error[serve_pick] :
-          fill_error[serve_pick] && last[serve_pick];
-    end
-  end
-
-  always_comb begin
-    o_mcmd_valid          = mcmd_valid_r;
-    o_mcmd                = '0;
-    o_mcmd.kind           = mcmd_kind_r;
-    o_mcmd.entry          = mcmd_entry_r;
-    o_mcmd.error          = mcmd_error_r;
-    o_mcmd.last           = mcmd_last_r;
-    o_mcmd.req.is_write   = served_row.is_write;
-    o_mcmd.req.is_error   = served_row.is_error;
-    o_mcmd.req.first_half = served_row.first_half;
-    o_mcmd.req.len        = served_row.len;
-    o_mcmd.req.full_line  = served_row.full_line;
-    o_mcmd.req.id         = served_row.id;
-    o_mcmd.req.domain     = served_row.domain;
-    o_mcmd.req.wdb_slot   = served_row.wdb_slot;
-    o_mcmd.req.order_slot = served_row.ticket.slot;
-  end
-
   // token release, one a cycle
   cht_mshr_pick #(
       .COUNT(MSHRS)
@@ -1013,26 +835,12 @@ module cht_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     serve_valid |-> serve_ticket.ticket.seq ==
       done_count[serve_ticket.is_write][serve_ticket.ticket.slot]);
-  a_dq_booked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (DQ_FREE_BITS + 1)'(i_dq_free) >= dq_booked);
-  a_serve_registers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    serve_pick_valid |-> (serve_ticket == next_ticket[serve_pick]) &&
-      (serve_index_r == next_index[serve_pick]));
   a_view_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_decide_valid && ((decide_op.op == OP_NEW) || (decide_op.op == OP_REPLAY)) |->
       (decision.ticket.slot == view_slot_r) && (decision.req.is_write == view_write_r) &&
       (decision.ticket.seq == view_seq_r) && (view_succ_r == view_seq_r + 1'b1) &&
       (o_view.due == (view_seq_r == view_done_base_r + seq_t'(view_commit_r))));
-  // the free counts never go below the reservations on their way
-  a_r_free_booked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (R_FREE_BITS + 1)'(i_r_free) >= (R_FREE_BITS + 1)'(i_tag_rsv_r) + (R_FREE_BITS + 1)'(r_booked));
-  a_b_free_booked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (B_FREE_BITS + 1)'(i_b_free) >= (B_FREE_BITS + 1)'(i_tag_rsv_b) + (B_FREE_BITS + 1)'(b_booked));
   a_wb_set_announced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_set_valid |-> wb_coming_r);
   a_wb_coming :
@@ -1047,11 +855,6 @@ module cht_mshr
     o_release_valid |-> release_request[release_entry_r] &&
       (o_release_error == head_error[release_entry_r]) &&
       (o_release_domain == token_domain[release_entry_r]));
-  a_serve_still_due :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    serve_pick_valid |-> serve_request[serve_pick] && due[serve_pick] &&
-      (serve_fail_last_r || !(fill_error[serve_pick] && last[serve_pick])) &&
-      !(serve_valid && claim[serve_pick] && fill_error[serve_pick] && last[serve_pick]));
   a_decide_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     target_write |-> i_decide_valid && (decision.ticket.slot == decide_slot) &&
@@ -1090,30 +893,6 @@ module cht_mshr
       serve_request[e] && !loading[e] |-> due[e] == (next_ticket[e].ticket.seq ==
         done_count[next_ticket[e].is_write][next_ticket[e].ticket.slot]));
   end
-
-  // the served rows against a copy of the targets kept in flops
-  mshr_target_t [MSHRS-1:0][TARGETS-1:0] shadow_r;
-  mshr_target_t                          serve_expect_r;
-
-  always_ff @(posedge i_clk) begin
-    if (target_write) begin
-      shadow_r[decision.entry][write_index] <= incoming;
-    end
-    if (serve_valid) begin
-      serve_expect_r <= shadow_r[serve_pick][next_index[serve_pick]];
-    end
-  end
-
-  a_mcmd_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mcmd_valid |-> served_row == serve_expect_r);
-  a_mcmd_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    serve_valid |=> o_mcmd_valid && (o_mcmd.req.order_slot == $past(
-      serve_ticket.ticket.slot
-  )) && (o_mcmd.req.is_write == $past(
-      serve_ticket.is_write
-  )));
 `endif
 
 endmodule

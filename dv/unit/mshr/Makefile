@@ -5,7 +5,7 @@ SEED     ?= 1
 REQUESTS ?= 4000
 PLUSARGS ?=
 RTL      := $(ROOT)/rtl/cht_pkg.sv $(ROOT)/rtl/cht_ram_1r1w.sv $(ROOT)/rtl/cht_mshr_pick.sv $(ROOT)/rtl/cht_order_tickets.sv \
-            $(ROOT)/rtl/cht_mshr_entry.sv $(ROOT)/rtl/cht_mshr_offer.sv $(ROOT)/rtl/cht_mshr.sv
+            $(ROOT)/rtl/cht_mshr_entry.sv $(ROOT)/rtl/cht_mshr_offer.sv $(ROOT)/rtl/cht_mshr_serve.sv $(ROOT)/rtl/cht_mshr.sv
 TB       := tb_cht_mshr.sv
 SMALL    := +define+CHT_WAYS=8+CHT_MSHRS=16+CHT_DOMAINS=4
 CONFIG   := $(if $(DEFINES),$(subst +,_,$(subst =,_,$(DEFINES))),default)

@@ -2,7 +2,7 @@
 # lint the MSHR file in every build and elaborate it with slang
 set -u
 cd "$(dirname "$0")/../../.."
-files="rtl/cht_ram_1r1w.sv rtl/cht_mshr_pick.sv rtl/cht_order_tickets.sv rtl/cht_mshr_entry.sv rtl/cht_mshr_offer.sv rtl/cht_mshr.sv"
+files="rtl/cht_ram_1r1w.sv rtl/cht_mshr_pick.sv rtl/cht_order_tickets.sv rtl/cht_mshr_entry.sv rtl/cht_mshr_offer.sv rtl/cht_mshr_serve.sv rtl/cht_mshr.sv"
 status=0
 for defines in "" "+define+CHT_R=1" "+define+CHT_R=2" "+define+CHT_R=8" \
   "+define+CHT_WAYS=8+CHT_MSHRS=16+CHT_DOMAINS=4"; do
