@@ -494,10 +494,9 @@ there is one write a cycle.
 =========== ====================== ================================== ===========================================
 RAM         Rows                   Contents                           Read
 =========== ====================== ================================== ===========================================
-target      MSHRS x TARGETS        request fields and ticket          served target, in the service cycle
-pick ticket MSHRS x TARGETS        ticket                             picked target, in the pick cycle
-ticket      MSHRS x TARGETS        direction and ticket               target behind the served one, in the service
-                                                                      cycle
+target      MSHRS x TARGETS        request fields and ticket          served target, at the service
+pick ticket MSHRS x TARGETS        ticket                             picked target, at the service pick
+ticket      MSHRS x TARGETS        direction and ticket               target behind the served one, at the service
 head        MSHRS                  target 0 and the line              at the REPLAY or PROBE_OLD pick
 AR line     MSHRS                  line                               at the AR pick
 FILL line   MSHRS                  line                               at the FILL pick
@@ -1000,7 +999,7 @@ on a missing report or section, and on a line it cannot parse. ``syn/run_pnr.sh`
 otherwise lays out all six.
 
 Each run lays out a copy of ``rtl/`` and ``syn/`` under ``build/pnr/UNIT`` and records the commit it started from.
-``cht_mshr`` (45,656 cells in ``make synth``) is over the 40,000-cell budget of a unit and has not been laid out.
+``cht_mshr`` (37,121 cells in ``make unit-check``) has not been laid out.
 
 Formal
 ------
