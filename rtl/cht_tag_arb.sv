@@ -63,6 +63,9 @@ module cht_tag_arb
   logic                   rsv_b_r;
   logic                   rsv_wb_r;
   logic                   fill_wait;
+  logic                   fill_yield;
+  logic                   fill_last_r;
+  logic                   other_ok_r;
 
   // reservations
   // The credit counts take the reservations a cycle late, so each check also covers the ones
@@ -92,6 +95,13 @@ module cht_tag_arb
   assign fill_wait = i_fill_valid && (i_wb_free > (WB_BITS + 1)'(rsv_wb_r)) && i_fill_retried &&
       issue_r;
 
+  // A fill that follows a fill in the next open slot gives way when a replay or new op could
+  // issue in the cycle before. Misses return in runs, and a run of fills and their bubbles would
+  // otherwise take every slot while the entries it frees stay unused. The other requests come
+  // from a register to keep the new request's payload off the fill grant, so the slot can go
+  // unused when that request has lost its resources since.
+  assign fill_yield = fill_last_r && !i_fill_retried && other_ok_r;
+
   // priority
   always_comb begin
     o_new_issue    = 1'b0;
@@ -101,7 +111,7 @@ module cht_tag_arb
     if (slot_open) begin
       if (walk_ok && walk_starved) begin
         o_walk_issue = 1'b1;
-      end else if (fill_ok) begin
+      end else if (fill_ok && !fill_yield) begin
         o_fill_issue = 1'b1;
       end else if (!fill_wait) begin
         if (replay_ok) begin
@@ -136,6 +146,19 @@ module cht_tag_arb
       rsv_r_r  <= rsv_r;
       rsv_b_r  <= rsv_b;
       rsv_wb_r <= rsv_wb;
+    end
+  end
+
+  // whether a fill took the last open slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_last_r <= 1'b0;
+      other_ok_r  <= 1'b0;
+    end else begin
+      if (slot_open) begin
+        fill_last_r <= o_fill_issue;
+      end
+      other_ok_r <= replay_ok || new_ok;
     end
   end
 

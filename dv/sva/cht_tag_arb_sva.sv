@@ -43,6 +43,11 @@ module cht_tag_arb_sva
   logic                 new_room;
   logic                 replay_room;
   logic                 grant_r;
+  logic                 fill_last_r;
+  logic                 fill_gives_way;
+  logic                 fill_passed;
+  logic                 slot_open;
+  logic                 other_ready_r;
   logic                 fill_gap;
   logic                 fill_ready;
   logic                 retried_ready;
@@ -74,11 +79,37 @@ module cht_tag_arb_sva
 
   assign fill_gap = i_fill_valid && i_fill_retried && grant_r;
 
+  // A fill that is not retried may give way in the open slot after one a fill took, and must
+  // when a replay or new op was ready in the cycle before. A slot is open when the arbiter's own
+  // conditions let an op issue.
+  assign slot_open = i_enable && !i_bubble &&
+      ((DQ_FREE_BITS + 1)'(i_dq_free) >= (DQ_FREE_BITS + 1)'(grant_r) + (DQ_FREE_BITS + 1)'(i_mshr_dq_rsv) + (DQ_FREE_BITS + 1)'(2));
+  assign fill_passed = slot_free && i_fill_valid && wb_room && !fill_gap && !i_fill_issue;
+  assign fill_gives_way = fill_last_r && !i_fill_retried;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_last_r <= 1'b0;
+    end else if (slot_open) begin
+      fill_last_r <= i_fill_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      other_ready_r <= 1'b0;
+    end else begin
+      other_ready_r <= (i_replay_valid && replay_room) || (i_new_valid && new_room);
+    end
+  end
+
   // a request is ready when its resources are free and no op of higher priority asks
-  assign fill_ready = slot_free && i_fill_valid && wb_room && !fill_gap;
+  assign fill_ready = slot_free && i_fill_valid && wb_room && !fill_gap && !fill_gives_way;
   assign retried_ready = slot_free && i_fill_valid && i_fill_retried && wb_room;
-  assign replay_ready = slot_free && i_replay_valid && replay_room && !i_fill_valid;
-  assign new_ready = slot_free && i_new_valid && new_room && !i_fill_valid && !i_replay_valid;
+  assign replay_ready = slot_free && i_replay_valid && replay_room &&
+      (!i_fill_valid || (fill_gives_way && other_ready_r));
+  assign new_ready = slot_free && i_new_valid && new_room &&
+      (!i_fill_valid || (fill_gives_way && other_ready_r)) && !i_replay_valid;
   assign walk_ready = slot_free && i_walk_valid && wb_room;
 
   // consecutive ready cycles that passed a request over
@@ -134,6 +165,10 @@ module cht_tag_arb_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_wait_r <= WAIT_BITS'(1));
   a_new_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) new_wait_r <= WAIT_BITS'(1));
+  // only a walk, or any op in the open slot after a fill's, goes ahead of a fill with its resources
+  a_fill_gives_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(fill_passed && !i_walk_issue) || fill_gives_way);
   a_walk_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     walk_wait_r <= WAIT_BITS'(WALK_STARVE_SLOTS));
@@ -143,6 +178,8 @@ module cht_tag_arb_sva
   cover property (@(posedge i_clk) disable iff (!i_rst_n) fill_wait_r == WAIT_BITS'(1));
   c_retried_fill_passed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) retried_wait_r == WAIT_BITS'(2));
+  c_fill_gave_way :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fill_passed && fill_gives_way && i_new_issue);
   c_new_passed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) new_wait_r == WAIT_BITS'(1));
   c_walk_passed :
