@@ -162,7 +162,8 @@ Review of the timing revision
 -----------------------------
 
 The changes for timing closure and miss throughput (FILL retry, registered admission grant, registered MSHR tickets,
-shared command-slot and response-space rules) were reviewed before design in the same way.
+shared command-slot and response-space rules) were reviewed before design in the same way. TR-6 was found afterwards, in
+a probe of the built revision under ``perf_miss``.
 
 .. list-table::
    :header-rows: 1
@@ -198,6 +199,11 @@ shared command-slot and response-space rules) were reviewed before design in the
      - The decision's commit runs from the MSHR view registers through the decide stage, out on the decision port and back into a compare in every MSHR entry, crossing two unit boundaries.
      - The MSHR file and the data path form the decision themselves from the tag pipeline's registered early decision and outcome class and the view (``cht_pkg::dec_final``). The MSHR file registers the served ticket with its pick and keeps each entry's next ticket and its successor.
      - ``make synth`` (flat timing of the whole slice), ``make unit-check`` of ``cht_tag_pipe`` and ``cht_mshr``
+   * - TR-6
+     - requirement missed (miss throughput)
+     - Four requesters stream read misses to distinct lines. The misses return in runs, and a run of FILLs with their bubbles takes every open slot because FILL goes first, so the entries and tokens it frees stay unused until it ends. The NEW ops then issue back to back, every entry waits on memory at once and the pipeline idles, which holds the rate to 86% of one line every three cycles. Tokens were not the cause: they are held exactly while their entries are in use, plus the lookups in flight.
+     - A FILL that follows a FILL in the next open slot gives way to a REPLAY or NEW op that could issue in the cycle before, so misses returning in a run alternate with admissions. A retried FILL never gives way. The arbiter checker allows the give-way only in that slot and keeps every op's progress bound of one ready cycle.
+     - ``perf_miss`` at every build, ``a_fill_gives_way`` and ``a_new_progress`` in every test and in the arbiter proof, cover ``c_fill_gave_way``
 
 Protocol models
 ---------------

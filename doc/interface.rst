@@ -123,9 +123,11 @@ Flow control
 
 Requests wait in a queue per domain and direction (four entries each). A request is ready when its domain has an MSHR
 token, its ID has an entry in the order table or a free one in its domain's partition and, for a write, its data has all
-arrived. A domain has ``MSHR_QUOTA - MSHR_IN_USE`` tokens, or none when that is negative. A request holds its token
-until it responds or, if it hit or joined another miss, until its lookup completes. Admission also needs resources that
-all domains share: a free MSHR entry overall and space in the R queue (reads) or B queue (writes).
+arrived. A domain has ``MSHR_QUOTA - MSHR_IN_USE`` tokens, or none when that is negative. A request that hits or joins
+another request's miss returns its token when its lookup completes. A request that takes an MSHR entry holds its token
+until the entry is released. A miss releases its entry once its FILL has written the line and every request that joined
+it has responded, so its token comes back some cycles after its response. Admission also needs resources that all
+domains share: a free MSHR entry overall and space in the R queue (reads) or B queue (writes).
 
 Admission is round-robin over the domains in index order, with the queues of erroneous requests last, and each domain
 has a turn of up to ``WEIGHT`` admissions (a weight of 0 counts as 1). A domain keeps its turn while it has a ready

@@ -213,7 +213,10 @@ Arbiter
 
 At most one op issues a cycle. The priority is WALK when it has waited ``WALK_STARVE_SLOTS`` (16) issue slots, then FILL,
 then REPLAY and PROBE_OLD, then NEW, then WALK. A starved WALK also takes the next free writeback entry ahead of FILL, so
-write-miss traffic cannot stall a re-key.
+write-miss traffic cannot stall a re-key. A FILL whose ``retried`` flag is clear gives way when a FILL took the last
+open slot and a REPLAY, PROBE_OLD or NEW op could issue in the cycle before. The slot then goes to those ops in their
+usual order, and stays empty if none of them can issue any longer. A slot is open when the arbiter's own conditions
+(enable, no bubble, command slots) let an op issue, and the next open slot goes to the FILL again.
 
 An op issues only when everything it can need further on is reserved:
 
@@ -278,6 +281,14 @@ in that op's read cycle and the tag banks have one port. The bubble is also take
 known only in its compare stage. A miss costs three issue slots (its lookup, its FILL and that bubble), four during a
 re-key walk (one more for PROBE_OLD), and three more when its FILL is retried (the first pass, its bubble and an empty
 slot).
+
+Misses to distinct lines return from memory in runs, because admission issues NEW ops back to back while tokens are
+free. If every FILL went first, a run of FILLs and their bubbles would take every open slot, the entries and tokens it
+frees would stay unused until the run ended, and the NEW ops issued after it would then wait on memory together while
+the pipeline idles. A FILL behind a FILL therefore gives way to one NEW or REPLAY op, so admission keeps a share of the
+slots while misses return and a stream of misses settles at one line every three cycles. Each FILL waits at most one
+open slot for this, and a retried FILL never gives way, because it already waits for an empty slot. Whether another op
+could issue is taken from a register of the cycle before, to keep the new request's payload off the FILL grant.
 
 A FILL may issue in any slot, also right after a NEW. A FILL whose ``retried`` flag is set issues only into a slot that
 follows an empty one (``o_issue`` low). Behind a grant its slot is left empty, and only a starved WALK may take it, so
@@ -1049,6 +1060,8 @@ cht_tag_arb   a_fill_progress,       a FILL, REPLAY or NEW op that is ready issu
               a_new_progress
 cht_tag_arb   a_walk_progress        a WALK that is ready issues within WALK_STARVE_SLOTS + 1 consecutive ready
                                      cycles
+cht_tag_arb   a_fill_gives_way       an op other than a WALK goes ahead of a FILL that has its resources only in the
+                                     open slot after one a FILL took, and never ahead of a retried FILL
 MSHR wrapper  a_dq_depth             the arbiter and target service never book the command queue past its depth
 MSHR wrapper  a_r_depth, a_b_depth   the arbiter and target service never book the R or B queue past its depth
 ============= ====================== ============================================================================
@@ -1065,11 +1078,14 @@ ticket taken for the slot is done. The MSHR push reaches the table a cycle late,
 compares counts.
 
 The arbiter checker defines an op as ready in a cycle when the pipeline is enabled without a bubble, every credit it
-needs has room for two reservations (one may still be in flight), and no op of higher priority asks: FILL before
-REPLAY and PROBE_OLD, those before NEW. A WALK is ready when it has a writeback credit. Only a starved WALK can go
-ahead of a ready op, and the starvation counter then restarts, so a FILL, REPLAY or NEW op waits at most one ready
-cycle. Together with the picker bound, this gives the progress of every op once its resources are free, because the
-MSHR file raises a bounded number of FILL and REPLAY requests per entry.
+needs has room for two reservations (one may still be in flight), and no op of higher priority asks: FILL before REPLAY
+and PROBE_OLD, those before NEW. The checker keeps its own register of whether a FILL took the last open slot, with the
+arbiter's slot conditions. In the open slot after it, a FILL that is not retried is not ready, and a REPLAY or NEW op is
+ready before it when it was ready in the cycle before, which ``a_fill_gives_way`` allows only in that slot. A WALK is
+ready when it has a writeback credit. Only a starved WALK can go ahead of a ready op, and the starvation counter then
+restarts, so a FILL, REPLAY or NEW op waits at most one ready cycle. Together with the picker bound, this gives the
+progress of every op once its resources are free, because the MSHR file raises a bounded number of FILL and REPLAY
+requests per entry.
 
 The writeback hazard is split at the interface between the two units. The writeback buffer's checker proves that the
 set and clear events and the line table describe the outstanding writebacks exactly. The MSHR checker assumes this and
