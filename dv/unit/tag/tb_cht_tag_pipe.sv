@@ -161,6 +161,8 @@ module tb_cht_tag_pipe;
   int                           release_cycle;
   bit                           fill_ago        [          3];
   bit                           prev_issue;
+  bit                           prev_fill_open;
+  bit                           prev_other_ok;
   bit                           prev_rsv_r;
   bit                           prev_rsv_b;
   bit                           prev_rsv_wb;
@@ -606,12 +608,13 @@ module tb_cht_tag_pipe;
 
   // arbiter reference, computed from the inputs of this cycle
   function automatic void expect_grant(output bit exp_new, output bit exp_fill,
-                                       output bit exp_replay, output bit exp_walk);
-    bit open;
+                                       output bit exp_replay, output bit exp_walk,
+                                       output bit open, output bit other_ok);
     bit r_ok;
     bit b_ok;
     bit wb_ok;
     bit fill_gap;
+    bit fill_gives_way;
     // each count shows the reservations of the previous cycle one cycle late, and target service
     // may take the last response entry while it calls for one
     r_ok = int'(r_free) >= int'(prev_rsv_r) + int'(mshr_r_booked) + int'(mshr_r_call) + 1;
@@ -620,6 +623,10 @@ module tb_cht_tag_pipe;
     open = (cycle >= release_cycle + int'(SETS)) && salts_valid && !hold &&
         int'(dq_free) >= int'(prev_issue) + int'(mshr_dq_rsv) + 2 && !fill_ago[2];
     fill_gap = fill_valid && wb_ok && fill_op.retried && prev_issue;
+    // a fill after a fill's open slot gives way when a replay or new op could issue a cycle ago
+    other_ok = (replay_valid && (replay_is_probe || (replay_op.req.is_write ? b_ok : r_ok))) ||
+        (new_valid && (new_req.is_write ? b_ok : r_ok));
+    fill_gives_way = prev_fill_open && !fill_op.retried && prev_other_ok;
     exp_new = 0;
     exp_fill = 0;
     exp_replay = 0;
@@ -632,7 +639,7 @@ module tb_cht_tag_pipe;
       exp_walk = 1;
     end else if (fill_gap) begin
       return;
-    end else if (fill_valid && wb_ok) begin
+    end else if (fill_valid && wb_ok && !fill_gives_way) begin
       exp_fill = 1;
     end else if (replay_valid && (replay_is_probe || (replay_op.req.is_write ? b_ok : r_ok))) begin
       exp_replay = 1;
@@ -694,6 +701,8 @@ module tb_cht_tag_pipe;
     bit       exp_fill;
     bit       exp_replay;
     bit       exp_walk;
+    bit       exp_open;
+    bit       exp_other_ok;
     op_t      op;
     bit       reoffer;
     mshr_op_t reoffer_op;
@@ -786,7 +795,7 @@ module tb_cht_tag_pipe;
     end
 
     // issue
-    expect_grant(exp_new, exp_fill, exp_replay, exp_walk);
+    expect_grant(exp_new, exp_fill, exp_replay, exp_walk, exp_open, exp_other_ok);
     if ({new_issue, fill_issue, replay_issue, walk_issue} != {exp_new, exp_fill, exp_replay, exp_walk})
     begin
       fail($sformatf(
@@ -806,6 +815,10 @@ module tb_cht_tag_pipe;
            ));
     end
     prev_issue = exp_new || exp_fill || exp_replay || exp_walk;
+    if (exp_open) begin
+      prev_fill_open = exp_fill;
+    end
+    prev_other_ok = exp_other_ok;
     prev_rsv_r = (exp_new && !new_req.is_write) ||
         (exp_replay && !replay_is_probe && !replay_op.req.is_write);
     prev_rsv_b = (exp_new && new_req.is_write) ||
@@ -1380,11 +1393,15 @@ module tb_cht_tag_pipe;
 
       // back-to-back fills to one set with a read of the first line right behind, the second
       // fill retried, then a hit on the second line
+      // The read arrives as the first fill issues, so the second fill has no read to give way to.
       load_seed(seed_for_bank(bank, 4));
       fill_line   = fresh_line(int'(epoch), key);
       second_line = fresh_line(int'(epoch), key);
       fill_q.push_back(make_fill(fill_line, 1'b1, owner_t'(round % DOMAINS)));
       fill_q.push_back(make_fill(second_line, 1'b0, owner_t'((round + 1) % DOMAINS)));
+      for (int k = 0; k < 1000 && fill_q.size() == 2; k++) begin
+        step();
+      end
       new_q.push_back(make_req(fill_line, 1'b1, owner_t'(2)));
       drain();
       if (first_issue_cycle(OP_FILL, second_line) != issue_cycle(OP_FILL, fill_line) + 1) begin
@@ -1697,6 +1714,8 @@ module tb_cht_tag_pipe;
     release_cycle = 1 << 30;
     fill_ago = '{0, 0, 0};
     prev_issue = 0;
+    prev_fill_open = 0;
+    prev_other_ok = 0;
     prev_rsv_r = 0;
     prev_rsv_b = 0;
     prev_rsv_wb = 0;
