@@ -198,6 +198,11 @@ shared command-slot and response-space rules) were reviewed before design in the
      - The decision's commit runs from the MSHR view registers through the decide stage, out on the decision port and back into a compare in every MSHR entry, crossing two unit boundaries.
      - The MSHR file and the data path form the decision themselves from the tag pipeline's registered early decision and outcome class and the view (``cht_pkg::dec_final``). The MSHR file registers the served ticket with its pick and keeps each entry's next ticket and its successor.
      - ``make synth`` (flat timing of the whole slice), ``make unit-check`` of ``cht_tag_pipe`` and ``cht_mshr``
+   * - TR-6
+     - requirement missed (admission weights)
+     - With admission's winner registered ahead of the tag arbiter, a domain reading with distinct IDs holds each of its four order entries from admission to its decision, a cycle longer than when admission and issue share a cycle. Alone it completes four reads in seven cycles instead of two in three, and at weights 3:1 against a writing domain the split is 2.17:1. A spare register behind the offer, which let admission go on while the offer waited for a full command queue, made the entries wait there as well (1.99:1).
+     - The offer register has no spare and is refilled only when it is empty or when the arbiter takes its request, so a waiting offer holds back admission as a waiting head did before. An order entry that the decision's push empties is offered to the admission of the same cycle.
+     - ``dom_wrr_weights`` at the default, small and r1 builds, ``cht_up_order`` proof (partition offers, cover ``c_reuse_at_push``), ``unit/up``
 
 Protocol models
 ---------------

@@ -125,13 +125,21 @@ count reaches zero          the entry is free, and queued requests that held its
 
 A queue head is ready for ordering when it holds a slot, when the admission in flight came from its queue with the same
 ID, or when its partition has a free entry, in which case it takes the lowest one. An entry that an admission in flight
-names is not free, so an entry that empties in the cycle a request of its ID is admitted is taken up again. A lookup also
-takes the slot of the admission in flight when the IDs match. Each head thus decides from registered state and one ID
-compare, and the ``ORDER_SLOTS`` ID compares of a lookup happen once per channel at the handshake.
+names is not free, so an entry that empties in the cycle a request of its ID is admitted is taken up again. A lookup
+also takes the slot of the admission in flight when the IDs match. Each head thus decides from registered state and one
+ID compare, and the ``ORDER_SLOTS`` ID compares of a lookup happen once per channel at the handshake.
 
-The order inputs of each head are kept shallow. Every queue entry registers whether its ID equals that of the request
-offered to the tag arbiter, and an entry pushed in that cycle compares the channel's ID once, so the slot hand-over and
-the head's match with the admission in flight compare no IDs. A write entry marks its data complete when the write data
+An entry that the decision's push empties in the present cycle is offered to its partition as well, behind the
+registered free entries. Whether each entry empties on a push is known from registers, so the decision only decodes its
+partition and selects one of four flags. Admission works a cycle ahead of the tag arbiter (see Admission), and without
+this offer a read hit's entry would reach the next request of its domain a cycle later than in a port that admits at
+issue. A domain that reads with four IDs in use would then be admitted four times in seven cycles instead of twice in
+three.
+
+The order inputs of each head are kept shallow. Each queue keeps a flop per pair of its entries that is set when the two
+have the same ID, written when the later one is pushed from the same-ID guard's compares with the queued entries. The
+slot hand-over and the head's match with the admission in flight read the pairs of the entry popped in the previous
+cycle and compare no IDs. A write entry marks its data complete when the write data
 buffer reports the last beat of its slot. The port registers which queue the admission in flight popped as a one-hot
 mask, so a head's match with that admission decodes no participant. The decision's
 push arrives late in the cycle, so the order table prepares for every entry whether it empties with and without that
@@ -146,8 +154,8 @@ Admission
 Admission (``cht_up_admit``) picks one queue head a cycle from registered state. The admission itself is registered, and
 the domain's in-use count, the global entry count and the error allowance take it a cycle later. Each check adds the
 admission in flight to the registered count, so it is conservative by exactly that event. Returns come from the
-registered decision and from the MSHR file's release register. No path runs from a decision through admission in one
-cycle.
+registered decision and from the MSHR file's release register. The only path from the decision into admission's choice
+in one cycle is the order table's offer of an entry that the decision's push empties.
 
 A head is *own-ready* when it is ready by its domain's conditions (token or error allowance, order slot, write data) and
 *eligible* when the shared conditions hold as well (a global entry and response space for its direction). The turn
@@ -161,10 +169,29 @@ new holder's count starts at its borrowed count, plus one when it is also the on
 cleared. The grant at a turn change prefers eligible participants that are not spent. A participant with both a read
 and a write eligible alternates between them.
 
-The port hands the tag arbiter a request selected by a one-hot grant. To keep that path short, admission registers
-``MSHR_QUOTA`` and ``WEIGHT`` (they apply from the second cycle after their APB write), and it registers the token,
-global entry, spent and below-weight checks computed from the next cycle's counts, with the admission of the present
-cycle selecting between the two outcomes at the end. The grant is searched in four masks at once (not spent and after
+The winner goes into an offer register, which drives ``o_new_valid`` and ``o_new_req``, so the tag arbiter sees the
+request from flops. Admission fills the register when it is empty and when the arbiter takes the request it holds, and
+otherwise leaves its own state unchanged. The arbiter's grant thus only enables registers (the offer, the queue pop,
+the order tables and admission's counts and turn), and no path runs from it into admission's choice. An offer that
+waits for the arbiter holds back every admission behind it, as the request at the head of a port that admits at issue
+would. The counts, the queue pop and the order tables see the admission into the offer register, a cycle before the
+request can issue.
+
+=============================== ===================================================================================
+Register                        Contents
+=============================== ===================================================================================
+``offer_valid_r``               a request waits for the arbiter
+``offer_req_r``                 the request, with ``full_line`` looked up for the winner from the write data buffer
+=============================== ===================================================================================
+
+The offer register is loaded from a request selected by a one-hot grant. To keep that path short, admission registers
+``MSHR_QUOTA`` and ``WEIGHT`` (they apply from the second cycle after their APB write), and it registers the token and
+global entry checks computed from the next cycle's counts, with the admission of the present cycle selecting between
+the two outcomes at the end. The spent and below-weight compares are made at the start of the cycle from the borrowed
+and used counts, and meet the heads' readiness only at the end of the choice. Each participant's next borrowed count is
+formed from registers for each case (kept, paying a weight, starting a turn) with and without a grant, and the choice
+only selects one. The decision's push reaches the choice through the order table late in the cycle, so no arithmetic
+follows the choice. The grant is searched in four masks at once (not spent and after
 the turn, not spent, after the turn, any), and the first non-empty one supplies it. Admission also reports whether the
 winner's head is the RAM output of a refill in this cycle, formed from the same four masks as the grant, and that flag
 replaces the whole data selection with the RAM output in a single multiplexer at the end.
@@ -182,9 +209,9 @@ Stages
 ======= ========= ==============================================================================================
 Cycle   Stage     Work
 ======= ========= ==============================================================================================
-0       --        AR or AW and W handshakes, request written into its ingress queue
-1       issue     admission picks a domain, the arbiter grants one op, grants and offered requests
-                  registered
+0       --        AR or AW and W handshakes, request written into its ingress queue, and in the next cycle
+                  admission moves the queue head into the offer register
+1       issue     the arbiter grants one op, grants and offered requests registered
 2       hash      op formed from the granted request, R Toeplitz hashers compute the candidate sets under the
                   salts of the epoch searched (the previous one for PROBE_OLD), registered into ``read_set_r``;
                   reservations and issue of cycle 1 reach the credit counts
@@ -203,7 +230,9 @@ Cycle   Stage     Work
 8       --        first R beat valid, driven from ``collect_r`` when the R queue is empty
 ======= ========= ==============================================================================================
 
-A read hit therefore returns its first beat 8 cycles after AR acceptance, inside the 9-cycle requirement.
+The cycles are counted from the issue stage, and every request spends one cycle in admission between its handshake and
+its issue, so an op in cycle k of the table is k + 1 cycles past its handshake. A lone read hit therefore returns its
+first beat 9 cycles after AR acceptance, which is the requirement itself.
 The data path loads its array command registers from ``decision_nxt`` at the same edge as ``decision_r``, one copy
 per macro group, so they are the decision register's fan-out copies and no register lies between the decision and
 the array.
@@ -740,7 +769,7 @@ Parked write
 A read that is chosen in the cycle in which the command in C loads its array write takes the array port, and the write
 is parked with its merged line and slot. The parked write is loaded into the array command registers in the next cycle
 in which no read is chosen and no command in C writes. A read of another slot is therefore not delayed by an array
-write, and a read hit decided in the C cycle of a write hit keeps the 8-cycle first beat of an idle R queue.
+write, and a read hit decided in the C cycle of a write hit keeps its first beat in cycle 8 on an idle R queue.
 
 ================ ===================================================================================
 Register         Contents
@@ -781,8 +810,8 @@ cycle, drives a few registers per group.
 Read data is collected in stage F. Each group registers a one-hot read select per tile row in the macro cycle and
 returns the AND-OR of its tiles' outputs, which is zero when another group was read. The groups' outputs are ORed into
 ``collect_r``. At 2 MiB this is one AND level and an OR tree of 128 inputs behind the macro's 218 ps clock-to-output.
-A registered multiplexer per group was not used because it adds a cycle, which would put the first beat at 9 cycles
-after the split, the limit itself.
+A registered multiplexer per group was not used because it adds a cycle, which would put the first beat 10 cycles after
+the AR handshake, past the limit.
 
 The tag and state rows change at the decision, and the array write of a FILL or a write hit lands in stage W, at least
 three cycles later, or later still when it is parked. A testbench that compares the data array with the tag rows through
@@ -815,10 +844,14 @@ comparison. A response of a waiting ID, a response that finds the output registe
 longer than two beats otherwise go to the RAM tail whole. The spare register's beat never has an earlier beat of its ID
 in the RAM, so the beats of one ID leave in push order while different IDs interleave beat by beat.
 
-When R, the spare register and the RAM are all empty, an arriving OKAY response that starts at the lower half drives R
-in its own cycle. Its data passes one multiplexer, selected by registers, on the way to the port, and the output
-register takes the beat that follows. In every other case R is driven from the output register. A read hit therefore
-returns its first beat in cycle 8 on an idle R and in cycle 9 behind beats of other IDs.
+When R, the spare register and the RAM are all empty, an arriving OKAY response drives R in its own cycle from either
+half of its line, and the output register takes the beat that follows. The half is selected by a register of the port,
+loaded from ``first_half`` of the decision and delayed to the cycle in which the data path pushes that decision's
+response when no command waits ahead of it. The select therefore comes from a local flop rather than across the unit
+boundary. A response whose half differs from that register, which happens only when the data path held its command
+back, goes through the output register a cycle later. In every other case R is driven from the output register. A lone
+read hit therefore leaves 9 cycles after its AR handshake from either half, and a hit that finds R busy leaves through
+the output register a cycle later (Interface, Timing).
 
 R space is reserved when an op issues (see Arbiter) and is held until the line's last beat leaves. A read hit therefore
 holds its line from cycle 1 to cycle 8 at the least, and the free count is registered, so an issue sees a freed line one
@@ -1043,7 +1076,7 @@ cht_up_order  a_alloc_empty          admission allocates only an entry that hold
 cht_up_order  a_join_owner           admission joins only an entry of its ID that is held or was just emptied
 cht_up_order  a_lookup               the lookup joins exactly when an entry keeps the ID, and names that entry
 cht_up_order  a_one_entry_per_id     no two held entries share an ID
-cht_up_order  a_partition            a partition offers a free entry of its own exactly when it has one
+cht_up_order  a_partition            a partition offers its own entry exactly when one is free or the push empties one
 cht_tag_arb   a_fill_progress,       a FILL, REPLAY or NEW op that is ready issues within two consecutive ready
               a_replay_progress,     cycles
               a_new_progress

@@ -110,5 +110,8 @@ module cht_up_order_formal
   c_reuse :
   cover property (@(posedge i_clk) i_rst_n && admit_valid_r && admit_alloc_r &&
       freed_r[admit_slot_r]);
+  c_reuse_at_push :
+  cover property (@(posedge i_clk) i_rst_n && admit && !joined && free_valid[0] &&
+      (free_slot[0] == part_slot[i_request_part]));
 
 endmodule

@@ -82,7 +82,6 @@ module cht_up_admit
   logic [            3:0][      PARTS-1:0] pools;
   logic [            3:0][      PARTS-1:0] pool_first;
   logic [  PART_BITS-1:0]                  holder;
-  logic [  WEIGHT_BITS:0]                  start_count;
   logic [WEIGHT_BITS-1:0]                  start_used;
 
   logic [    DOMAINS-1:0][ QUOTA_BITS-1:0] quota_r;
@@ -92,10 +91,9 @@ module cht_up_admit
   logic [      PARTS-1:0]                  token_r;
   logic                                    entry_ok_r;
   logic [      PARTS-1:0][WEIGHT_BITS-1:0] borrowed_d;
-  logic [      PARTS-1:0]                  spent_r;
   logic [  PART_BITS-1:0]                  turn_d;
   logic [WEIGHT_BITS-1:0]                  used_d;
-  logic                                    below_r;
+  logic                                    below_weight;
 
   logic                                    grant_turn;
   logic [      PARTS-1:0]                  rd_mark;
@@ -208,7 +206,15 @@ module cht_up_admit
 
   // Slots a participant takes in another participant's turn count in its own next turn. One whose
   // count already covers its weight is spent, and its turn is skipped while another can start one.
-  assign spent = spent_r;
+  // The spent and below-weight compares start from registers, and their results meet the heads'
+  // readiness late in the choice.
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      spent[p] = (borrowed_r[p] >= weight[p]);
+    end
+  end
+
+  assign below_weight = (used_r < weight[turn_r]);
 
   assign fresh = own & ~spent;
   assign fresh_eligible = eligible & ~spent;
@@ -216,7 +222,7 @@ module cht_up_admit
   // A participant keeps its turn while it is ready by its own conditions and has weight left.
   // When only the shared conditions hold it back, the slot goes to the next eligible participant
   // and the turn stays.
-  assign keep = own[turn_r] && below_r;
+  assign keep = own[turn_r] && below_weight;
   assign next_turn = next_after((fresh != '0) ? fresh : own, turn_r);
   assign next_eligible = next_after((fresh_eligible != '0) ? fresh_eligible : eligible, turn_r);
 
@@ -273,27 +279,37 @@ module cht_up_admit
   end
 
   // The new holder's turn takes up to a weight of its borrowed slots and its own grant, and the
-  // rest carries over. A spent participant passed over pays a weight.
+  // rest carries over. A spent participant passed over pays a weight. Each outcome is formed from
+  // registers, with a grant (index 1) and without, so the choice of the cycle only selects one.
   always_comb begin
-    start_count = (WEIGHT_BITS + 1)'(borrowed_r[next_turn]) + (WEIGHT_BITS + 1)'(o_part == next_turn);
-    start_used  = (start_count > (WEIGHT_BITS + 1)'(weight[next_turn])) ?
-        weight[next_turn] : start_count[WEIGHT_BITS-1:0];
-  end
-
-  always_comb begin
+    start_used = '0;
     for (int p = 0; p < PARTS; p++) begin
-      logic [WEIGHT_BITS:0] count;
-      count = (WEIGHT_BITS + 1)'(borrowed_r[p]);
-      if (!keep && passed[p] && own[p] && spent[p]) begin
-        count = count - (WEIGHT_BITS + 1)'(weight[p]);
+      logic [1:0][WEIGHT_BITS-1:0] kept_count;
+      logic [1:0][WEIGHT_BITS-1:0] paid_count;
+      logic [1:0][WEIGHT_BITS-1:0] start_rest;
+      logic [1:0][WEIGHT_BITS-1:0] start_take;
+      logic                        add;
+      for (int g = 0; g < 2; g++) begin
+        logic [WEIGHT_BITS:0] count;
+        logic [WEIGHT_BITS:0] over;
+        count = (WEIGHT_BITS + 1)'(borrowed_r[p]) + (WEIGHT_BITS + 1)'(g);
+        over = count - (WEIGHT_BITS + 1)'(weight[p]);
+        kept_count[g] = count[WEIGHT_BITS] ? '1 : count[WEIGHT_BITS-1:0];
+        paid_count[g] = over[WEIGHT_BITS-1:0];
+        start_take[g] = over[WEIGHT_BITS] ? count[WEIGHT_BITS-1:0] : weight[p];
+        start_rest[g] = over[WEIGHT_BITS] ? '0 : over[WEIGHT_BITS-1:0];
       end
+      add = o_grant[p] && (PART_BITS'(p) != holder);
       if (!keep && (PART_BITS'(p) == next_turn)) begin
-        count = start_count - (WEIGHT_BITS + 1)'(start_used);
+        borrowed_nxt[p] = start_rest[o_grant[p]];
+      end else if (!keep && passed[p] && own[p] && spent[p]) begin
+        borrowed_nxt[p] = paid_count[add];
+      end else begin
+        borrowed_nxt[p] = kept_count[add];
       end
-      if ((PART_BITS'(p) == o_part) && (o_part != holder)) begin
-        count = count + 1'b1;
+      if (PART_BITS'(p) == next_turn) begin
+        start_used = start_take[o_grant[p]];
       end
-      borrowed_nxt[p] = count[WEIGHT_BITS] ? '1 : count[WEIGHT_BITS-1:0];
     end
   end
 
@@ -320,24 +336,11 @@ module cht_up_admit
     if (i_issue) begin
       borrowed_d = borrowed_nxt;
       if (keep) begin
-        used_d = used_r + WEIGHT_BITS'(o_part == turn_r);
+        used_d = used_r + WEIGHT_BITS'(o_grant[turn_r]);
       end else begin
         turn_d = next_turn;
         used_d = start_used;
       end
-    end
-  end
-
-  // spent and below-weight flags of the next cycle, against the next weights
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      spent_r <= '0;
-      below_r <= 1'b1;
-    end else begin
-      for (int p = 0; p < PARTS; p++) begin
-        spent_r[p] <= (borrowed_d[p] >= weight_nxt[p]);
-      end
-      below_r <= (used_d < weight_nxt[turn_d]);
     end
   end
 
@@ -388,7 +391,32 @@ module cht_up_admit
   assign o_in_use = in_use_r;
 
 `ifndef SYNTHESIS
-  logic [QUOTA_BITS+3:0] domain_sum;
+  logic [ QUOTA_BITS+3:0]                  domain_sum;
+
+  // borrowed counts worked out after the choice, against the selected outcomes
+  logic [      PARTS-1:0][WEIGHT_BITS-1:0] borrowed_ref;
+  logic [  WEIGHT_BITS:0]                  start_count;
+  logic [WEIGHT_BITS-1:0]                  start_ref;
+
+  always_comb begin
+    start_count = (WEIGHT_BITS + 1)'(borrowed_r[next_turn]) + (WEIGHT_BITS + 1)'(o_part == next_turn);
+    start_ref = (start_count > (WEIGHT_BITS + 1)'(weight[next_turn])) ?
+        weight[next_turn] : start_count[WEIGHT_BITS-1:0];
+    for (int p = 0; p < PARTS; p++) begin
+      logic [WEIGHT_BITS:0] count;
+      count = (WEIGHT_BITS + 1)'(borrowed_r[p]);
+      if (!keep && passed[p] && own[p] && spent[p]) begin
+        count = count - (WEIGHT_BITS + 1)'(weight[p]);
+      end
+      if (!keep && (PART_BITS'(p) == next_turn)) begin
+        count = start_count - (WEIGHT_BITS + 1)'(start_ref);
+      end
+      if ((PART_BITS'(p) == o_part) && (o_part != holder)) begin
+        count = count + 1'b1;
+      end
+      borrowed_ref[p] = count[WEIGHT_BITS] ? '1 : count[WEIGHT_BITS-1:0];
+    end
+  end
 
   always_comb begin
     domain_sum = (QUOTA_BITS + 4)'(errors_r);
@@ -428,13 +456,15 @@ module cht_up_admit
   a_entry_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     entry_ok_r == ((QUOTA_BITS + 1)'(total_r) + (QUOTA_BITS + 1)'(issued_r) < (QUOTA_BITS + 1)'(MSHRS)));
-  a_below :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) below_r == (used_r < weight_r[turn_r]));
   a_grant_ram :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> {o_grant_rd_ram, o_grant_wr_ram} == {|(o_grant & rd_mark), |(o_grant & wr_mark)});
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_grant == (PARTS'(1) << o_part));
+  a_borrowed_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> borrowed_nxt == borrowed_ref);
+  a_start_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue && !keep |-> start_used == start_ref);
   a_turn_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_r <= ERR_PART);
 
@@ -450,8 +480,6 @@ module cht_up_admit
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       token_r[d] == ((QUOTA_BITS + 1)'(in_use_r[d]) + (QUOTA_BITS + 1)'(in_flight[d]) <
         (QUOTA_BITS + 1)'(quota_r[d])));
-    a_spent :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) spent_r[d] == (borrowed_r[d] >= weight_r[d]));
     a_token_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) in_use_r[d] <= QUOTA_BITS'(MSHRS));
   end

@@ -12,7 +12,8 @@ module cht_up_guard
     input  logic    [QUEUE_BITS-1:0]            i_queue,
     input  logic    [    QUEUES-1:0][DEPTH-1:0] i_queued,
     input  axi_id_t [    QUEUES-1:0][DEPTH-1:0] i_queued_id,
-    output logic                                o_ok
+    output logic                                o_ok,
+    output logic    [    QUEUES-1:0][DEPTH-1:0] o_match
 );
 
   logic [QUEUES-1:0] hit;
@@ -20,10 +21,10 @@ module cht_up_guard
   // queued requests of the same id
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      hit[q] = 1'b0;
       for (int k = 0; k < DEPTH; k++) begin
-        hit[q] = hit[q] || (i_queued[q][k] && (i_queued_id[q][k] == i_id));
+        o_match[q][k] = i_queued[q][k] && (i_queued_id[q][k] == i_id);
       end
+      hit[q] = |o_match[q];
     end
   end
 

@@ -1,7 +1,9 @@
 module cht_up_order
   import cht_pkg::*;
 #(
-    localparam int unsigned PARTS = DOMAINS + 1
+    localparam int unsigned PARTS = DOMAINS + 1,
+    localparam int unsigned ID_SEL_BITS = $clog2(ORDER_IDS),
+    localparam int unsigned PART_SEL_BITS = ORDER_SLOT_BITS - ID_SEL_BITS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -51,6 +53,9 @@ module cht_up_order
   logic        [ORDER_SLOTS-1:0]                    empty_early;
   logic        [ORDER_SLOTS-1:0]                    empty_on_push;
   logic                                             pipe_same;
+  logic        [      PARTS-1:0]                    pipe_frees;
+  logic        [      PARTS-1:0]                    held_free;
+  order_slot_t [      PARTS-1:0]                    held_slot;
 
   logic                                             mshr_done_r;
   order_slot_t                                      mshr_done_slot_r;
@@ -156,14 +161,33 @@ module cht_up_order
   // lowest free entry of each partition
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      o_part_free[p] = 1'b0;
-      o_part_slot[p] = '0;
+      held_free[p] = 1'b0;
+      held_slot[p] = '0;
       for (int k = ((p == DOMAINS) ? ERR_IDS : ORDER_IDS) - 1; k >= 0; k--) begin
         if (free[p*ORDER_IDS+k]) begin
-          o_part_free[p] = 1'b1;
-          o_part_slot[p] = order_slot_t'(p * ORDER_IDS + k);
+          held_free[p] = 1'b1;
+          held_slot[p] = order_slot_t'(p * ORDER_IDS + k);
         end
       end
+    end
+  end
+
+  // An entry that the decision's push empties in this cycle is offered as well, behind the
+  // registered ones. Admission registers its choice a stage ahead of the arbiter, and without
+  // this a hit's entry would come back a cycle later than the admission that could reuse it.
+  // Whether an entry empties on a push is known from registers, so the push only decodes its
+  // partition and selects one of four flags.
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      logic [ORDER_IDS-1:0] empties;
+      empties = '0;
+      for (int k = 0; k < ((p == DOMAINS) ? ERR_IDS : ORDER_IDS); k++) begin
+        empties[k] = empty_on_push[p*ORDER_IDS+k];
+      end
+      pipe_frees[p] = i_pipe_done_valid && (i_pipe_done_slot[ORDER_SLOT_BITS-1:ID_SEL_BITS] == PART_SEL_BITS'(p))
+          && empties[i_pipe_done_slot[ID_SEL_BITS-1:0]];
+      o_part_free[p] = held_free[p] || pipe_frees[p];
+      o_part_slot[p] = held_free[p] ? held_slot[p] : i_pipe_done_slot;
     end
   end
 
@@ -193,6 +217,13 @@ module cht_up_order
     i_admit_valid && !i_admit_alloc |-> id_r[i_admit_slot] == i_admit_id);
   a_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free == (~live & ~admit_here));
+  a_pipe_frees_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pipe_frees));
+  a_pipe_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pipe_frees != '0) == o_free_valid[0]);
+  a_pipe_frees_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pipe_frees != '0) |-> (pipe_frees == (PARTS'(1) << (i_pipe_done_slot >> ID_SEL_BITS))));
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_free_valid[0] |-> count_nxt[o_free_slot[0]] == '0);

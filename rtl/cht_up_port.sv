@@ -134,8 +134,8 @@ module cht_up_port
   logic                                                  error_w_done;
   logic                                                  w_done_valid;
   wdb_idx_t                                              w_done_slot;
-  logic                                                  ar_same;
-  logic                                                  aw_same;
+  logic          [         PARTS-1:0][INGRESS_DEPTH-1:0] ar_match;
+  logic          [         PARTS-1:0][INGRESS_DEPTH-1:0] aw_match;
   logic          [         PARTS-1:0]                    rd_head_after;
   logic          [         PARTS-1:0]                    wr_head_after;
   // read queues and the error queue track no write data
@@ -194,6 +194,8 @@ module cht_up_port
 
   logic          [         PARTS-1:0]                    rd_ready;
   logic          [         PARTS-1:0]                    wr_ready;
+  logic                                                  win_valid;
+  logic                                                  take;
   logic          [     PART_BITS-1:0]                    win_part;
   logic                                                  win_write;
   logic          [         PARTS-1:0]                    win_grant;
@@ -201,6 +203,7 @@ module cht_up_port
   req_t          [         PARTS-1:0]                    part_req;
   ingress_data_t [         PARTS-1:0]                    part_data;
   req_t                                                  win_req;
+  req_t                                                  take_req;
   ingress_data_t                                         head_data;
   ingress_data_t                                         win_data;
   logic          [         PARTS-1:0]                    part_alloc;
@@ -211,12 +214,15 @@ module cht_up_port
   logic                                                  admit_valid_r;
   logic          [         PARTS-1:0]                    rd_popped_r;
   logic          [         PARTS-1:0]                    wr_popped_r;
-  logic                                                  admit_write_r;
+  logic                                                  admit_write;
   logic          [     PART_BITS-1:0]                    admit_part_r;
   logic                                                  admit_alloc_r;
-  axi_id_t                                               admit_id_r;
-  order_slot_t                                           admit_slot_r;
+  axi_id_t                                               admit_id;
+  order_slot_t                                           admit_slot;
   logic                                                  pipe_done;
+
+  logic                                                  offer_valid_r;
+  req_t                                                  offer_req_r;
 
   assign port_open = i_rst_n && i_init_done;
 
@@ -242,7 +248,8 @@ module cht_up_port
       .i_queue    (ar_part),
       .i_queued   (rd_queued),
       .i_queued_id(rd_queued_id),
-      .o_ok       (ar_order_ok)
+      .o_ok       (ar_order_ok),
+      .o_match    (ar_match)
   );
 
   assign ar_data.line       = i_s_araddr[PA_BITS-1:OFFSET_BITS];
@@ -276,7 +283,8 @@ module cht_up_port
       .i_queue    (aw_part),
       .i_queued   (wr_queued),
       .i_queued_id(wr_queued_id),
-      .o_ok       (aw_order_ok)
+      .o_ok       (aw_order_ok),
+      .o_match    (aw_match)
   );
 
   assign aw_data.line = i_s_awaddr[PA_BITS-1:OFFSET_BITS];
@@ -370,8 +378,7 @@ module cht_up_port
         .o_head_join    (rd_join[p]),
         .o_head_after   (rd_head_after[p]),
         .o_head_done    (rd_head_done[p]),
-        .i_win_id       (o_new_req.id),
-        .i_push_same    (ar_same),
+        .i_push_match   (DEPTH'(ar_match[p])),
         .i_done_valid   (1'b0),
         .i_done_slot    ('0),
         .o_head_data    (rd_head_data[p]),
@@ -382,7 +389,7 @@ module cht_up_port
         .o_valid        (rd_valid),
         .o_id           (rd_id),
         .i_admit_valid  (rd_admit_here[p]),
-        .i_admit_slot   (admit_slot_r),
+        .i_admit_slot   (admit_slot),
         .i_free_valid   (rd_free_valid),
         .i_free_slot    (rd_free_slot)
     );
@@ -410,8 +417,7 @@ module cht_up_port
         .o_head_join    (wr_join[p]),
         .o_head_after   (wr_head_after[p]),
         .o_head_done    (wr_head_done[p]),
-        .i_win_id       (o_new_req.id),
-        .i_push_same    (aw_same),
+        .i_push_match   (DEPTH'(aw_match[p])),
         .i_done_valid   (w_done_valid),
         .i_done_slot    (w_done_slot),
         .o_head_data    (wr_head_data[p]),
@@ -422,7 +428,7 @@ module cht_up_port
         .o_valid        (wr_valid),
         .o_id           (wr_id),
         .i_admit_valid  (wr_admit_here[p]),
-        .i_admit_slot   (admit_slot_r),
+        .i_admit_slot   (admit_slot),
         .i_free_valid   (wr_free_valid),
         .i_free_slot    (wr_free_slot)
     );
@@ -443,8 +449,8 @@ module cht_up_port
     assign wr_after[p] = wr_head_after[p];
     assign rd_order_ok[p] = rd_after[p] || rd_join[p] || rd_part_free[p];
     assign wr_order_ok[p] = wr_after[p] || wr_join[p] || wr_part_free[p];
-    assign rd_slot[p] = rd_after[p] ? admit_slot_r : rd_join[p] ? rd_head_slot[p] : rd_part_slot[p];
-    assign wr_slot[p] = wr_after[p] ? admit_slot_r : wr_join[p] ? wr_head_slot[p] : wr_part_slot[p];
+    assign rd_slot[p] = rd_after[p] ? admit_slot : rd_join[p] ? rd_head_slot[p] : rd_part_slot[p];
+    assign wr_slot[p] = wr_after[p] ? admit_slot : wr_join[p] ? wr_head_slot[p] : wr_part_slot[p];
 
     // a write head waits for its last data beat
     assign rd_ready[p] = !rd_empty[p] && rd_order_ok[p];
@@ -454,8 +460,8 @@ module cht_up_port
       assign wr_ready[p] = !wr_empty[p] && wr_order_ok[p] && wr_head_done[p];
     end
 
-    assign rd_pop[p] = i_new_issue && win_grant[p] && !pick_write[p];
-    assign wr_pop[p] = i_new_issue && win_grant[p] && pick_write[p];
+    assign rd_pop[p] = take && win_grant[p] && !pick_write[p];
+    assign wr_pop[p] = take && win_grant[p] && pick_write[p];
   end
 
   // Queued request data, one row per entry. A push writes its row, and a pop that leaves
@@ -495,12 +501,12 @@ module cht_up_port
       .i_lookup_id      (i_s_arid),
       .o_lookup_join    (ar_join),
       .o_lookup_slot    (ar_join_slot),
-      .i_issue_valid    (i_new_issue && !o_new_req.is_write),
-      .i_issue_slot     (o_new_req.order_slot),
-      .i_admit_valid    (admit_valid_r && !admit_write_r),
+      .i_issue_valid    (take && !win_write),
+      .i_issue_slot     (take_req.order_slot),
+      .i_admit_valid    (admit_valid_r && !admit_write),
       .i_admit_alloc    (admit_alloc_r),
-      .i_admit_id       (admit_id_r),
-      .i_admit_slot     (admit_slot_r),
+      .i_admit_id       (admit_id),
+      .i_admit_slot     (admit_slot),
       .i_pipe_done_valid(pipe_done && !i_dec.req.is_write),
       .i_pipe_done_slot (i_dec.ticket.slot),
       .i_mshr_done_valid(i_mcmd_valid && !i_mcmd_write),
@@ -517,12 +523,12 @@ module cht_up_port
       .i_lookup_id      (i_s_awid),
       .o_lookup_join    (aw_join),
       .o_lookup_slot    (aw_join_slot),
-      .i_issue_valid    (i_new_issue && o_new_req.is_write),
-      .i_issue_slot     (o_new_req.order_slot),
-      .i_admit_valid    (admit_valid_r && admit_write_r),
+      .i_issue_valid    (take && win_write),
+      .i_issue_slot     (take_req.order_slot),
+      .i_admit_valid    (admit_valid_r && admit_write),
       .i_admit_alloc    (admit_alloc_r),
-      .i_admit_id       (admit_id_r),
-      .i_admit_slot     (admit_slot_r),
+      .i_admit_id       (admit_id),
+      .i_admit_slot     (admit_slot),
       .i_pipe_done_valid(pipe_done && i_dec.req.is_write),
       .i_pipe_done_slot (i_dec.ticket.slot),
       .i_mshr_done_valid(i_mcmd_valid && i_mcmd_write),
@@ -544,12 +550,12 @@ module cht_up_port
       .i_quota         (i_quota),
       .i_weight        (i_weight),
       .o_in_use        (o_in_use),
-      .o_valid         (o_new_valid),
+      .o_valid         (win_valid),
       .o_part          (win_part),
       .o_is_write      (win_write),
       .o_grant         (win_grant),
       .o_pick_write    (pick_write),
-      .i_issue         (i_new_issue),
+      .i_issue         (take),
       .i_rd_refill     (rd_refill),
       .i_wr_refill     (wr_refill),
       .o_grant_rd_ram  (win_rd_ram),
@@ -561,10 +567,9 @@ module cht_up_port
   );
 
   // Request of each participant in the direction it would take, selected by the one-hot grant.
-  // The full_line flag is known once the data is complete. A head that is being loaded from the
-  // RAM in this cycle gives its data from the RAM output, which is selected once rather than per
-  // queue. A legal request's domain is that of its queue, and the error queue gives it from the
-  // data.
+  // A head that is being loaded from the RAM in this cycle gives its data from the RAM output,
+  // which is selected once rather than per queue. A legal request's domain is that of its queue,
+  // and the error queue gives it from the data.
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
       part_req[p]          = '0;
@@ -572,7 +577,6 @@ module cht_up_port
       part_req[p].domain   = (p == DOMAINS) ? '0 : owner_t'(p);
       if (pick_write[p]) begin
         part_req[p].is_write   = 1'b1;
-        part_req[p].full_line  = (p != DOMAINS) && slot_full[wr_head_wdb_slot[p]];
         part_req[p].id         = wr_head_id[p];
         part_req[p].wdb_slot   = wr_head_wdb_slot[p];
         part_req[p].order_slot = wr_slot[p];
@@ -610,16 +614,34 @@ module cht_up_port
   end
 
   always_comb begin
-    o_new_req            = win_req;
-    o_new_req.line       = win_data.line;
-    o_new_req.first_half = win_data.first_half;
-    o_new_req.len        = win_data.len;
-    o_new_req.domain     = win_req.domain | win_data.domain;
+    take_req            = win_req;
+    take_req.full_line  = win_req.is_write && !win_req.is_error && slot_full[win_req.wdb_slot];
+    take_req.line       = win_data.line;
+    take_req.first_half = win_data.first_half;
+    take_req.len        = win_data.len;
+    take_req.domain     = win_req.domain | win_data.domain;
   end
 
-  // ids on the channels against the request admitted in this cycle
-  assign ar_same = (i_s_arid == o_new_req.id);
-  assign aw_same = (i_s_awid == o_new_req.id);
+  // Offer register. Admission fills it when it is empty or when the arbiter takes the request it
+  // holds, so the arbiter's grant only enables registers and never reaches admission's choice.
+  assign take = win_valid && (!offer_valid_r || i_new_issue);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_valid_r <= 1'b0;
+    end else if (!offer_valid_r || i_new_issue) begin
+      offer_valid_r <= win_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      offer_req_r <= take_req;
+    end
+  end
+
+  assign o_new_valid = offer_valid_r;
+  assign o_new_req   = offer_req_r;
 
   // Admission seen by the order tables a cycle late. The queue it popped is kept one-hot, so that
   // the heads' order checks decode no participant.
@@ -629,19 +651,21 @@ module cht_up_port
       rd_popped_r   <= '0;
       wr_popped_r   <= '0;
     end else begin
-      admit_valid_r <= i_new_issue;
+      admit_valid_r <= take;
       rd_popped_r   <= rd_pop;
       wr_popped_r   <= wr_pop;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    admit_write_r <= win_write;
     admit_part_r  <= win_part;
     admit_alloc_r <= win_alloc;
-    admit_id_r    <= o_new_req.id;
-    admit_slot_r  <= o_new_req.order_slot;
   end
+
+  // the admission in flight is the request last loaded into the offer register
+  assign admit_write = offer_req_r.is_write;
+  assign admit_id    = offer_req_r.id;
+  assign admit_slot  = offer_req_r.order_slot;
 
   // response queues
   cht_up_rsp u_rsp (
@@ -669,15 +693,30 @@ module cht_up_port
   );
 
 `ifndef SYNTHESIS
+  // an offer that the arbiter leaves waits unchanged
+  logic offer_wait_r;
+  req_t offer_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    offer_wait_r <= i_rst_n && o_new_valid && !i_new_issue;
+    offer_seen_r <= o_new_req;
+  end
+
   a_closed_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_s_awready && !o_s_wready && !o_s_arready);
   a_closed_in_init :
   assert property (@(posedge i_clk) !i_init_done |-> !o_s_awready && !o_s_wready && !o_s_arready);
-  a_new_stable_in_cycle :
+  a_new_issue_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_issue |-> o_new_valid);
-  a_new_write_complete :
+  a_new_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_new_valid && win_write && !o_new_req.is_error |-> slot_done[o_new_req.wdb_slot]);
+    offer_wait_r |-> o_new_valid && (o_new_req == offer_seen_r));
+  a_take_write_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && win_write && !take_req.is_error |-> slot_done[take_req.wdb_slot]);
+  a_offer_write_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_new_valid && o_new_req.is_write && !o_new_req.is_error |-> slot_done[o_new_req.wdb_slot]);
   a_error_w_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(error_w_ready_r) <= ERR_DEPTH);
   a_error_w_pop :
@@ -685,16 +724,16 @@ module cht_up_port
     wr_pop[ERR_PART] |-> (error_w_ready_r != '0));
   a_popped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    admit_valid_r |-> (admit_write_r ? wr_popped_r : rd_popped_r) == (PARTS'(1) << admit_part_r));
+    admit_valid_r |-> (admit_write ? wr_popped_r : rd_popped_r) == (PARTS'(1) << admit_part_r));
   a_one_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({rd_pop, wr_pop}));
   for (genvar p = 0; p < PARTS; p++) begin : g_head_check
     a_rd_after :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !rd_empty[p] |-> rd_after[p] == (rd_admit_here[p] && (admit_id_r == rd_head_id[p])));
+      !rd_empty[p] |-> rd_after[p] == (rd_admit_here[p] && (admit_id == rd_head_id[p])));
     a_wr_after :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !wr_empty[p] |-> wr_after[p] == (wr_admit_here[p] && (admit_id_r == wr_head_id[p])));
+      !wr_empty[p] |-> wr_after[p] == (wr_admit_here[p] && (admit_id == wr_head_id[p])));
     if (p < DOMAINS) begin : g_done
       a_wr_done :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -703,10 +742,10 @@ module cht_up_port
   end
   a_legal_domain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_new_valid && !win_req.is_error |-> (win_data.domain == '0) || (win_data.domain == win_req.domain));
+    win_valid && !win_req.is_error |-> (win_data.domain == '0) || (win_data.domain == win_req.domain));
   a_win_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_new_valid |-> 32'(o_new_req.order_slot) < ORDER_SLOTS);
+    win_valid |-> 32'(take_req.order_slot) < ORDER_SLOTS);
 `endif
 
 endmodule

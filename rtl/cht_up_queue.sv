@@ -29,9 +29,8 @@ module cht_up_queue
     output logic        o_head_after,
     output logic        o_head_done,
 
-    // id of the request offered in this cycle, and whether the id pushed equals it
-    input axi_id_t i_win_id,
-    input logic    i_push_same,
+    // queued entries whose id equals the one pushed
+    input logic [DEPTH-1:0] i_push_match,
 
     // write data complete for a slot
     input logic     i_done_valid,
@@ -71,16 +70,39 @@ module cht_up_queue
   logic          [PTR_BITS-1:0] second;
   logic                         head_load;
   logic                         refill;
-  logic          [   DEPTH-1:0] same_r;
+  logic          [   DEPTH-1:0] pair_r    [DEPTH];
+  logic          [PTR_BITS-1:0] popped;
+  logic          [   DEPTH-1:0] same;
 
   function automatic logic [PTR_BITS-1:0] next_ptr(input logic [PTR_BITS-1:0] ptr);
     return (ptr == PTR_BITS'(DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
+  function automatic logic [PTR_BITS-1:0] prev_ptr(input logic [PTR_BITS-1:0] ptr);
+    return (ptr == '0) ? PTR_BITS'(DEPTH - 1) : ptr - 1'b1;
+  endfunction
+
+  // Entries with the id of the one popped in the previous cycle. A pop moves the head by one
+  // entry, and the popped entry is not overwritten before the next cycle because a full queue
+  // takes no push.
+  assign popped = prev_ptr(head_r);
+
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      if (k < int'(popped)) begin
+        same[k] = pair_r[k][popped];
+      end else if (k > int'(popped)) begin
+        same[k] = pair_r[popped][k];
+      end else begin
+        same[k] = 1'b0;
+      end
+    end
+  end
+
   // order state updates
   always_comb begin
     for (int k = 0; k < DEPTH; k++) begin
-      repoint[k] = i_admit_valid && valid_r[k] && same_r[k];
+      repoint[k] = i_admit_valid && valid_r[k] && same[k];
       unjoin[k] = join_r[k] && ((i_free_valid[0] && (slot_r[k] == i_free_slot[0])) ||
                                 (i_free_valid[1] && (slot_r[k] == i_free_slot[1])));
     end
@@ -134,18 +156,22 @@ module cht_up_queue
     end
   end
 
-  // Each entry registers whether it has the id of the request offered in this cycle, so that
-  // an admission of that request compares no ids when it is registered a cycle later.
+  // Pairs of entries with equal ids, kept for a < b in pair_r[a][b]. A push takes the channel
+  // guard's compares with the queued entries, so an admission compares no ids here. Pairs with
+  // an entry that is not queued are stale and never read.
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < DEPTH; k++) begin
-      same_r[k] <= (id_r[k] == i_win_id);
-    end
     if (i_push) begin
-      same_r[tail_r] <= i_push_same;
+      for (int k = 0; k < DEPTH; k++) begin
+        if (k < int'(tail_r)) begin
+          pair_r[k][tail_r] <= i_push_match[k];
+        end else if (k > int'(tail_r)) begin
+          pair_r[tail_r][k] <= i_push_match[k];
+        end
+      end
     end
   end
 
-  assign o_head_after = i_admit_valid && valid_r[head_r] && same_r[head_r];
+  assign o_head_after = i_admit_valid && valid_r[head_r] && same[head_r];
 
   // write data slots, and whether each entry's data has all arrived
   if (WRITE) begin : g_wdb
@@ -248,6 +274,24 @@ module cht_up_queue
       !(i_free_valid[1] && (i_free_slot[1] == i_admit_slot)));
   a_refill_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) refill_r |-> !o_empty);
+
+  // ids of the queued entries against the one pushed
+  logic [DEPTH-1:0] push_equal;
+
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      push_equal[k] = (id_r[k] == i_id);
+    end
+  end
+
+  a_push_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_push |-> i_push_match == (valid_r & push_equal));
+  for (genvar k = 0; k < DEPTH; k++) begin : g_same_check
+    a_same :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_admit_valid && valid_r[k] |-> same[k] == (id_r[k] == id_r[popped]));
+  end
 
   // every entry's data in flops, to check the head against
   ingress_data_t [DEPTH-1:0] shadow_r;

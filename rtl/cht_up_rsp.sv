@@ -18,7 +18,7 @@ module cht_up_rsp
     input  logic                   i_tag_rsv_b,
     input  logic                   i_mshr_rsv_r,
     input  logic                   i_mshr_rsv_b,
-    // only the op, kind and request direction are read
+    // only the op, kind, request direction and first half are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  dec_t                   i_dec,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -112,6 +112,8 @@ module cht_up_rsp
   logic                        r_idle;
   logic                        direct;
   logic                        direct_sent;
+  logic                        dec_half_r;
+  logic                        direct_half_r;
   logic                        fresh_half;
   axi_id_t                     beat_id;
   logic      [  DATA_BITS-1:0] beat_data;
@@ -174,9 +176,21 @@ module cht_up_rsp
   end
 
   // A fresh first beat goes ahead of the waiting beats when no beat of its ID waits. An idle R
-  // takes a lower-half OKAY beat in its push cycle, through a single mux to the port.
+  // takes an OKAY beat in its push cycle, through a half select and one mux to the port. The half
+  // select is a local register that follows the decision, whose push comes two cycles later when
+  // the data path has no command waiting. A push that does not match it takes the beat register.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_half_r    <= 1'b0;
+      direct_half_r <= 1'b0;
+    end else begin
+      dec_half_r    <= i_dec.req.first_half;
+      direct_half_r <= dec_half_r;
+    end
+  end
+
   assign r_idle = !out_valid_r && !spare_valid_r && (ram_count_r == '0);
-  assign direct = r_push && r_idle && !i_rsp.first_half && (i_rsp.resp == RESP_OKAY);
+  assign direct = r_push && r_idle && (i_rsp.first_half == direct_half_r) && (i_rsp.resp == RESP_OKAY);
   assign direct_sent = direct && i_s_rready;
   assign r_fire = o_s_rvalid && i_s_rready;
   assign r_pop = r_fire && o_s_rlast;
@@ -317,7 +331,10 @@ module cht_up_rsp
   assign o_s_rid = r_idle ? i_rsp.id : out_id_r;
   assign o_s_rresp = r_idle ? RESP_OKAY : out_resp_r;
   assign o_s_rlast = r_idle ? (i_rsp.len == '0) : out_last_r;
-  assign o_s_rdata = r_idle ? i_rsp.data[DATA_BITS-1:0] : out_data_r;
+  // one AND-OR level per bit, with selects from registers only
+  assign o_s_rdata = ({DATA_BITS{r_idle && !direct_half_r}} & i_rsp.data[DATA_BITS-1:0])
+                   | ({DATA_BITS{r_idle && direct_half_r}} & i_rsp.data[LINE_BITS-1:DATA_BITS])
+                   | ({DATA_BITS{!r_idle}} & out_data_r);
 
   // B queue
   cht_fifo #(
@@ -416,6 +433,9 @@ module cht_up_rsp
   ));
   a_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_s_rvalid && !o_s_bvalid);
+  a_direct_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    direct |-> o_s_rdata == i_rsp.data[i_rsp.first_half*DATA_BITS+:DATA_BITS]);
   a_r_len_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     r_push && (i_rsp.resp == RESP_OKAY) |-> (i_rsp.len <= 8'd1));

@@ -46,6 +46,7 @@ module cht_up_order_sva
   logic        [ORDER_SLOTS-1:0]                   pipe_here;
   logic        [ORDER_SLOTS-1:0]                   mshr_here;
   logic        [ORDER_SLOTS-1:0]                   late_here;
+  logic        [ORDER_SLOTS-1:0]                   open;
   logic        [ORDER_SLOTS-1:0]                   push_ok;
   logic        [ORDER_SLOTS-1:0]                   bound_ok;
   logic        [ORDER_SLOTS-1:0]                   count_ok;
@@ -75,6 +76,7 @@ module cht_up_order_sva
       bound_ok[s] = pending_r[s] < PENDING_BITS'(MSHRS * (TARGETS + 1));
       count_ok[s] = PENDING_BITS'(i_count[s]) == held[s];
       owner_hit[s] = (held[s] != '0) && (held_nxt[s] != '0) && (owner_r[s] == i_lookup_id);
+      open[s] = ((held[s] == '0) || (pipe_here[s] && (held_nxt[s] == '0))) && !admit_here[s];
     end
   end
 
@@ -147,19 +149,20 @@ module cht_up_order_sva
         (held_nxt[i_free_slot[1]] == '0));
   end
 
-  // a partition offers one of its own entries, and only a free one, whenever it has one
+  // A partition offers one of its own entries, and only an open one, whenever it has one. An
+  // entry is open when it holds nothing or when the pipeline's push in this cycle empties it.
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
       room[p] = 1'b0;
       for (int k = 0; k < ((p == DOMAINS) ? ERR_IDS : ORDER_IDS); k++) begin
-        if ((held[p*ORDER_IDS+k] == '0) && !admit_here[p*ORDER_IDS+k]) begin
+        if (open[p*ORDER_IDS+k]) begin
           room[p] = 1'b1;
         end
       end
       offer_ok[p] = (i_part_free[p] == room[p]) && (!i_part_free[p] ||
           ((32'(i_part_slot[p]) >= p * ORDER_IDS) &&
            (32'(i_part_slot[p]) < p * ORDER_IDS + ((p == DOMAINS) ? ERR_IDS : ORDER_IDS)) &&
-           (held[i_part_slot[p]] == '0) && !admit_here[i_part_slot[p]]));
+           open[i_part_slot[p]]));
     end
   end
 

@@ -494,8 +494,6 @@ module tb_up_port;
           if (new_req.line !== e.line || new_req.first_half !== e.first_half || new_req.len !== e.len)
             fail($sformatf("admitted request fields id %0h", new_req.id));
           if (int'(new_req.domain) != int'(e.user)) fail("admitted domain");
-          if (model_in_use[int'(new_req.domain)] >= int'(quota[new_req.domain]))
-            fail("admitted past quota");
         end else begin
           if (new_req.len !== e.len) fail("admitted error length");
         end
@@ -506,11 +504,6 @@ module tb_up_port;
           full_lines += int'(full);
           slot_expect[new_req.wdb_slot] = e;
         end
-        if (model_total >= MSHRS) fail("admitted past the global count");
-        if (new_req.is_error && model_errors >= ERR_ALLOWANCE) fail("error admitted past its allowance");
-        if (!new_req.is_error) model_in_use[int'(new_req.domain)]++;
-        if (new_req.is_error) model_errors++;
-        model_total++;
         check_slot(new_req);
         j.req   = new_req;
         j.due   = cycle + DEC_DELAY;
@@ -529,9 +522,20 @@ module tb_up_port;
         pipe_q.push_back(j);
       end
 
-      // the registers count an admission a cycle after it
+      // Tokens are taken when admission moves a head into the offer register, ahead of the
+      // arbiter's issue, and the registers count that a cycle later.
+      if (u_dut.take) begin
+        req_t t;
+        t = u_dut.take_req;
+        if (model_total >= MSHRS) fail("admitted past the global count");
+        if (t.is_error && model_errors >= ERR_ALLOWANCE) fail("error admitted past its allowance");
+        if (!t.is_error && model_in_use[int'(t.domain)] >= int'(quota[t.domain])) fail("admitted past quota");
+        if (!t.is_error) model_in_use[int'(t.domain)]++;
+        if (t.is_error) model_errors++;
+        model_total++;
+      end
       if (admitted_last >= 0) shown_in_use[admitted_last]++;
-      admitted_last = (new_issue && !new_req.is_error) ? int'(new_req.domain) : -1;
+      admitted_last = (u_dut.take && !u_dut.take_req.is_error) ? int'(u_dut.take_req.domain) : -1;
 
       // returns, after the token check that saw the counts before them; errors never touch a domain
       if (dec5.valid && dec5.op == OP_NEW) begin
@@ -578,8 +582,8 @@ module tb_up_port;
     wdb_free_valid <= 1'b0;
     release_valid  <= 1'b0;
     if (rst_n) begin
-      // the arbiter takes the request most cycles
-      if (new_valid && $urandom_range(0, 4) != 0) begin
+      // the arbiter takes the request most cycles when its response space is free
+      if (new_valid && (new_req.is_write ? (b_free != '0) : (r_free != '0)) && $urandom_range(0, 4) != 0) begin
         new_issue <= 1'b1;
         tag_rsv_r <= !new_req.is_write;
         tag_rsv_b <= new_req.is_write;
