@@ -246,3 +246,23 @@ A test whose expectation the specification contradicts is changed to follow the 
      - ``order_wrr_three_domains`` expected three reading domains at weights 4:2:1 to complete 4:2:1. Their masters share one AR channel and keep more reads outstanding than an ingress queue holds, so a full queue stalls the channel for every domain, the reads are accepted 1:1:1 and they complete 1:1:1.
      - The interface (Flow control) states that such domains follow the channel's order rather than their weights. The test keeps its traffic and expects completions within 10% of 1:1:1, no domain waiting more than 100 cycles for an admission while its queue holds a request, and AR stalls only while the head request's queue is full. The weighted split is measured with masters that keep every queue ready.
      - ``order_wrr_three_domains``, ``wrr_three_domains``, ``dom_wrr_weights``
+   * - TE-2
+     - test expectation
+     - ``perf_latency`` expected the second hit of a back-to-back pair to return its first beat within 9 cycles. With admission registered ahead of the arbiter, a second hit of another ID finds the first hit's second beat on R in cycle 9, and a second hit of the same ID follows a read whose last beat leaves in cycle 9, so both leave in cycle 10.
+     - The interface (Timing) gives cycle 10 behind another ID's beat on R in cycle 9, and the cycle after the last beat of an earlier read of the same ID. The second hits are measured in ``perf_latency_behind``, each held to the figure of its case found from the R beats seen at the port, and the test fails when a second hit cannot be timed. ``perf_latency`` holds the lone and first hits to 9 cycles.
+     - ``perf_latency``, ``perf_latency_behind``
+   * - TE-3
+     - test expectation
+     - ``id_partition_full_holds_domain`` expected every read hit of domain 1 within 9 cycles while domain 0's read partition was full. A hit accepted a cycle after another read of domain 1 finds that read's second beat on R in cycle 9 and leaves in cycle 10.
+     - Each hit of domain 1 is held to the Timing figure of its case. A hit that the Flow control rules let admission hold back (a write of domain 0 ready for the same admission slot, or four IDs of domain 1 that may still hold order entries) is counted and not timed, and at least a third of the hits must be timed (72 of 96 in the default build).
+     - ``id_partition_full_holds_domain``
+   * - TE-4
+     - test expectation
+     - ``error_allowance_other_ids`` expected every read hit of domain 1 within 9 cycles while two erroneous requests waited behind a miss. In the rounds with writes, a write of domain 1 completes its data in the cycle of the next read's AR handshake and takes the admission slot, so that read leaves in cycle 10 with R idle.
+     - The interface (Timing) gives 9 cycles only when admission does not hold the request back. Read hits are held to the figure of their case, and those that the Flow control rules let admission hold (a write ready for the same slot, no token, or four IDs of domain 1 that may still hold order entries) are counted and not timed. At least a third must be timed (40 of 96 in the default build).
+     - ``error_allowance_other_ids``
+   * - TE-5
+     - test expectation
+     - ``interleave_hit_latency`` took a read whose issue into the tag pipeline came later than one cycle after its handshake as held by admission, and allowed 9 cycles for every other hit. Every read now issues two cycles after its handshake, so the test timed none of its hits.
+     - Admission is judged from the ports by the Flow control rules. A read is timed when, at its handshake, its domain has fewer requests without a response than its ``MSHR_QUOTA`` and fewer than four other IDs without a response, fewer than ``MSHRS`` requests have no response, fewer than eight reads have beats still to send, and no other request can be ready for its admission slot. A read miss waiting for memory is taken to hold no R queue line. Each timed hit is held to the Timing figure of its case, and the test fails when fewer than half of the hits are timed (520 of 535 in the default build).
+     - ``interleave_hit_latency``

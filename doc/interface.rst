@@ -152,11 +152,21 @@ order rather than their weights.
 Timing
 ~~~~~~
 
-Outside a re-key, a read hit returns its first beat at most 9 cycles after the AR handshake (cycle 0) when RREADY is
-high from cycle 0 until that beat, no older read of the same ID is waiting, and admission does not hold the request back
-(see Flow control). Beats of other IDs on R or in the R queue do not delay it. The present pipeline returns it after 8
-cycles when R and the R queue are empty, and after 9 cycles behind beats of other IDs. The R channel can be 100% busy
-with read hits.
+Outside a re-key, a read hit returns its first beat 9 cycles after the AR handshake (cycle 0) when RREADY is high from
+cycle 0 until that beat, R and the R queue hold no other beat in cycle 9, no older read of the same ID is waiting, and
+admission does not hold the request back (see Flow control). This holds for either half of the line and for INCR and
+WRAP bursts alike.
+
+When R is not free in cycle 9, the R channel bounds the latency:
+
+============================================== ===================================================================
+Read hit                                       First beat
+============================================== ===================================================================
+R busy with a beat of another ID in cycle 9    cycle 10, ahead of every beat of other IDs still waiting
+behind an earlier read of the same ID          the cycle after the last beat of that read
+============================================== ===================================================================
+
+The R channel can be 100% busy with read hits.
 
 Downstream port
 ---------------

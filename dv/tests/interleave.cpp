@@ -5,36 +5,26 @@
 #include <string>
 #include <vector>
 
+#include "hit_timing.h"
 #include "test_util.h"
 
 namespace cht {
 
 namespace {
 
-constexpr uint64_t HIT_LATENCY_LIMIT = 9;
+constexpr double MIN_CHECKED_SHARE = 0.5;
 constexpr uint8_t ID_SPAN = 0x40;
 
-// R beats per read, and whether a read of the same ID was waiting at each AR handshake
+// R beats per read and interleaves
 struct ReadTrace : Observer {
   Harness& h;
-  std::map<uint8_t, int> waiting;       // accepted reads per ID not yet done
-  std::map<uint64_t, bool> older_same;  // serial: an older read of its ID was waiting at its handshake
-  std::set<uint64_t> open;              // reads with a beat out and the last one still to come
+  std::set<uint64_t> open;  // reads with a beat out and the last one still to come
   std::map<uint64_t, bool> erroneous;
   uint64_t beats = 0, interleaved = 0, interleaved_error = 0, dn_reads = 0;
   explicit ReadTrace(Harness& hh) : h(hh) { h.add_observer(this); }
-  void on_reset() override {
-    waiting.clear();
-    open.clear();
-  }
+  void on_reset() override { open.clear(); }
   void on_up_accept(const Txn& t) override {
-    if (t.write) return;
-    older_same[t.serial] = waiting[t.id] > 0;
-    erroneous[t.serial] = !t.legal(h.cfg);
-    waiting[t.id]++;
-  }
-  void on_up_done(const Txn& t) override {
-    if (!t.write) waiting[t.id]--;
+    if (!t.write) erroneous[t.serial] = !t.legal(h.cfg);
   }
   // a beat of one read while another read has beats still to come is an interleave
   void on_up_rbeat(const Txn& t, int beat) override {
@@ -151,8 +141,10 @@ int mixed_reads(const TestContext& ctx, const char* name, bool with_errors) {
 
 }  // namespace
 
-// hits on distinct IDs from two or three domains, one or two cycles apart, RREADY high; reads that
-// admission held back (issue probe later than the cycle after the handshake) are counted, not timed
+// Hits on distinct IDs from two or three domains, one or two cycles apart, RREADY high. Each read's
+// bound follows the interface (Timing) from the R beats around it. Reads that admission may have held
+// back by the Flow control rules are counted, not timed, and at least MIN_CHECKED_SHARE of the hits
+// must be timed.
 CHT_TEST(interleave_hit_latency) {
   const char* name = "interleave_hit_latency";
   return verdict(name, [&](std::string& note) {
@@ -162,7 +154,7 @@ CHT_TEST(interleave_hit_latency) {
     int n = std::min(3, h.cfg.domains);
     auto rq = domain_requesters(h, n, 16);
     ReadTrace trace(h);
-    h.on_issue([](const IssueEvent&, const Txn*) {});
+    HitTiming timing(h);
     b.start();
     auto hot = warm_lines(h, *rq[0], 48);
     uint64_t dn_before = trace.dn_reads;
@@ -186,33 +178,35 @@ CHT_TEST(interleave_hit_latency) {
     if (trace.dn_reads != dn_before)
       h.fail(fmt("%llu memory reads while only hits were expected", (unsigned long long)(trace.dn_reads - dn_before)));
 
-    uint64_t checked = 0, held = 0, behind = 0, worst = 0, late = 0;
+    std::map<HitTiming::Case, uint64_t> cases;
+    std::map<std::string, uint64_t> held_by;
+    uint64_t checked = 0, worst = 0, late = 0;
     for (uint64_t s : all) {
-      if (!c.finished(s)) continue;
-      const Txn& t = c.at(s);
-      if (trace.older_same[s]) {
-        behind++;
-        continue;
-      }
-      if (!t.admitted || t.admit_cycle > t.accept_cycle + 1) {
-        held++;
-        continue;
-      }
+      HitTiming::Expectation e = timing.expect(s);
+      cases[e.kind]++;
+      if (e.kind == HitTiming::HELD) held_by[e.why]++;
+      if (!e.timed()) continue;
       checked++;
-      worst = std::max(worst, t.latency());
-      if (t.latency() > HIT_LATENCY_LIMIT && late++ < 10)
-        h.fail(fmt("RID %02x domain %u: first beat %llu cycles after the AR handshake (issued at +%llu), limit %llu",
-                   t.id, t.domain, (unsigned long long)t.latency(), (unsigned long long)(t.admit_cycle - t.accept_cycle),
-                   (unsigned long long)HIT_LATENCY_LIMIT));
+      worst = std::max(worst, e.latency);
+      if (e.late() && late++ < 10) {
+        const Txn& t = c.at(s);
+        h.fail(fmt("RID %02x domain %u (%s): first beat %llu cycles after the AR handshake, bound %llu", t.id,
+                   t.domain, HitTiming::name(e.kind), (unsigned long long)e.latency, (unsigned long long)e.bound));
+      }
     }
-    if (late > 10) h.fail(fmt("%llu read hits above the limit in all", (unsigned long long)late));
-    if (checked * 4 < all.size())
-      h.fail(fmt("only %llu of %zu hits were free of admission waits and same-ID reads", (unsigned long long)checked,
-                 all.size()));
-    note = fmt("%zu hits: %llu checked, worst %llu cycles, %llu late; %llu held by admission, %llu behind their ID; "
-               "%llu interleaved beats",
-               all.size(), (unsigned long long)checked, (unsigned long long)worst, (unsigned long long)late,
-               (unsigned long long)held, (unsigned long long)behind, (unsigned long long)trace.interleaved);
+    if (late > 10) h.fail(fmt("%llu read hits later than their bound in all", (unsigned long long)late));
+    if (double(checked) < MIN_CHECKED_SHARE * double(all.size()))
+      h.fail(fmt("only %llu of %zu hits were timed, fewer than %.0f%%", (unsigned long long)checked, all.size(),
+                 100.0 * MIN_CHECKED_SHARE));
+    std::string held;
+    for (auto& kv : held_by) held += fmt(", %llu %s", (unsigned long long)kv.second, kv.first.c_str());
+    note = fmt("%zu hits: %llu timed (%llu lone, %llu behind R in cycle 9, %llu behind their ID), worst %llu cycles, "
+               "%llu late; %llu not timed (%llu RREADY low, %llu unfinished)%s; %llu interleaved beats",
+               all.size(), (unsigned long long)checked, (unsigned long long)cases[HitTiming::LONE],
+               (unsigned long long)cases[HitTiming::R_BUSY], (unsigned long long)cases[HitTiming::BEHIND_ID],
+               (unsigned long long)worst, (unsigned long long)late, (unsigned long long)(all.size() - checked),
+               (unsigned long long)cases[HitTiming::RREADY_LOW], (unsigned long long)cases[HitTiming::UNFINISHED],
+               held.c_str(), (unsigned long long)trace.interleaved);
     fprintf(stderr, "%s: %s\n", name, note.c_str());
     return b.finish();
   });

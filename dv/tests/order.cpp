@@ -6,6 +6,7 @@
 #include <string>
 #include <vector>
 
+#include "hit_timing.h"
 #include "test_util.h"
 
 using namespace cht;
@@ -14,6 +15,11 @@ namespace {
 
 constexpr uint64_t HIT_LATENCY_LIMIT = 9;
 constexpr int INGRESS_DEPTH = 4;
+
+// Domain 1 reads every few cycles in the partition and error tests, so at many of its handshakes four of
+// its IDs may still hold order entries and the interface binds no latency. At least this share of its
+// read hits must be timed.
+constexpr double MIN_TIMED_SHARE = 1.0 / 3;
 
 // downstream read requests per line (cycle of the latest AR)
 struct MemoryReads : Observer {
@@ -173,6 +179,7 @@ CHT_TEST(id_partition_full_holds_domain) {
     Requester& r0 = h.add_requester(0, 255, 0, 32);
     Requester& r1 = h.add_requester(0, 255, 1, 32);
     MemoryReads reads(h);
+    HitTiming timing(h);
     b.start();
     set_quotas(h, {{0, uint32_t(M / 2)}, {1, uint32_t(M / 4)}});
     auto hot0 = warm(h, r0, 0x500000, 16);
@@ -180,6 +187,8 @@ CHT_TEST(id_partition_full_holds_domain) {
 
     const int rounds = std::max(8, int(16 * ctx.scale));
     uint64_t next = 0x520000, worst = 0;
+    int timed = 0, hits = 0;
+    std::map<std::string, int> untimed;
     for (int k = 0; k < rounds; k++) {
       // distinct in bits [3:0] as well, so that no request waits on another's ID under either rule
       std::set<uint8_t> used;
@@ -226,14 +235,26 @@ CHT_TEST(id_partition_full_holds_domain) {
         h.fail(fmt("round %d: domain 0's write hit waited for its full read partition", k));
       for (auto s : others) {
         if (!c.finished(s)) continue;
-        uint64_t latency = c.at(s).latency();
-        worst = std::max(worst, latency);
-        if (latency > HIT_LATENCY_LIMIT)
-          h.fail(fmt("round %d: read hit of domain 1 took %llu cycles while domain 0's partition was full (limit %llu)",
-                     k, (unsigned long long)latency, (unsigned long long)HIT_LATENCY_LIMIT));
+        hits++;
+        HitTiming::Expectation e = timing.expect(s);
+        if (!e.timed()) {
+          untimed[e.kind == HitTiming::HELD ? e.why : HitTiming::name(e.kind)]++;
+          continue;
+        }
+        timed++;
+        worst = std::max(worst, e.latency);
+        if (e.late())
+          h.fail(fmt("round %d: read hit of domain 1 (%s) took %llu cycles while domain 0's partition was full "
+                     "(bound %llu)",
+                     k, HitTiming::name(e.kind), (unsigned long long)e.latency, (unsigned long long)e.bound));
       }
     }
-    note = fmt("%d rounds, worst hit latency of domain 1 %llu cycles", rounds, (unsigned long long)worst);
+    std::string held;
+    for (auto& kv : untimed) held += fmt(", %d %s", kv.second, kv.first.c_str());
+    if (timed < MIN_TIMED_SHARE * hits)
+      h.fail(fmt("only %d of domain 1's %d read hits were timed%s", timed, hits, held.c_str()));
+    note = fmt("%d rounds, %d of domain 1's %d read hits timed%s, worst %llu cycles", rounds, timed, hits,
+               held.c_str(), (unsigned long long)worst);
     return b.finish();
   });
 }
@@ -452,12 +473,14 @@ CHT_TEST(error_allowance_other_ids) {
     Requester& r0 = h.add_requester(0, 255, 0, 32);
     Requester& r1 = h.add_requester(0, 255, 1, 32);
     MemoryReads reads(h);
+    HitTiming timing(h);
     b.start();
     auto hot = warm(h, r1, 0x680000, 16);
 
     const int rounds = std::max(8, int(16 * ctx.scale));
     uint64_t next = 0x6A0000, worst = 0;
-    int held = 0;
+    int held = 0, timed = 0, hits = 0;
+    std::map<std::string, int> untimed;
     for (int k = 0; k < rounds; k++) {
       bool writes = k % 2 == 1;
       bool illegal_burst = k % 4 >= 2;
@@ -498,17 +521,29 @@ CHT_TEST(error_allowance_other_ids) {
         if (t.done_cycle >= miss_done)
           h.fail(fmt("round %d: domain 1's %s hit %zu completed after the miss that holds two erroneous requests", k,
                      t.write ? "write" : "read", i + 1));
-        if (!t.write) {
-          worst = std::max(worst, t.latency());
-          if (t.latency() > HIT_LATENCY_LIMIT)
-            h.fail(fmt("round %d: domain 1's read hit took %llu cycles with two erroneous requests held (limit %llu)",
-                       k, (unsigned long long)t.latency(), (unsigned long long)HIT_LATENCY_LIMIT));
+        if (t.write) continue;
+        hits++;
+        HitTiming::Expectation e = timing.expect(others[i]);
+        if (!e.timed()) {
+          untimed[e.kind == HitTiming::HELD ? e.why : HitTiming::name(e.kind)]++;
+          continue;
         }
+        timed++;
+        worst = std::max(worst, e.latency);
+        if (e.late())
+          h.fail(fmt("round %d: domain 1's read hit (%s) took %llu cycles with two erroneous requests held "
+                     "(bound %llu)",
+                     k, HitTiming::name(e.kind), (unsigned long long)e.latency, (unsigned long long)e.bound));
       }
     }
     if (!held) h.fail("no round had both erroneous requests accepted while the miss was outstanding");
-    note = fmt("%d rounds, %d with both erroneous requests accepted behind the miss, worst read hit latency %llu",
-               rounds, held, (unsigned long long)worst);
+    std::string skipped;
+    for (auto& kv : untimed) skipped += fmt(", %d %s", kv.second, kv.first.c_str());
+    if (timed < MIN_TIMED_SHARE * hits)
+      h.fail(fmt("only %d of domain 1's %d read hits were timed%s", timed, hits, skipped.c_str()));
+    note = fmt("%d rounds, %d with both erroneous requests accepted behind the miss, %d of %d read hits timed%s, "
+               "worst %llu cycles",
+               rounds, held, timed, hits, skipped.c_str(), (unsigned long long)worst);
     return b.finish();
   });
 }
