@@ -266,3 +266,8 @@ A test whose expectation the specification contradicts is changed to follow the 
      - ``interleave_hit_latency`` took a read whose issue into the tag pipeline came later than one cycle after its handshake as held by admission, and allowed 9 cycles for every other hit. Every read now issues two cycles after its handshake, so the test timed none of its hits.
      - Admission is judged from the ports by the Flow control rules. A read is timed when, at its handshake, its domain has fewer requests without a response than its ``MSHR_QUOTA`` and fewer than four other IDs without a response, fewer than ``MSHRS`` requests have no response, fewer than eight reads have beats still to send, and no other request can be ready for its admission slot. A read miss waiting for memory is taken to hold no R queue line. Each timed hit is held to the Timing figure of its case, and the test fails when fewer than half of the hits are timed (520 of 535 in the default build).
      - ``interleave_hit_latency``
+   * - TE-6
+     - test expectation
+     - ``harness_probes`` expected a read to an idle block to issue into the tag pipeline in the cycle after its AR handshake. Admission now registers the request into the offer register in that cycle, and the arbiter issues it in the next.
+     - The probe expects the issue two cycles after the handshake, as the stage table of the tag pipeline gives (Microarchitecture, Stages). It still checks that the issue event names the right transaction, direction, ID, domain and line.
+     - ``harness_probes``

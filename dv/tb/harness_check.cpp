@@ -53,14 +53,14 @@ CHT_TEST(harness_probes) {
   });
   b.start();
 
-  // one read to an idle block issues in the cycle after its handshake
+  // one read to an idle block is admitted in the cycle after its handshake and issues in the next
   const uint64_t slow = 0x123456, plain = 0x234567, asked = 0x345678, other = 0x456789;
   h.dram.set_read_latency(slow, 300);
   Txn first = blocking_read(h, r, slow << 6, 3, 0);
   if (!first.admitted)
     h.fail("issue probe: the first read never issued");
-  else if (first.admit_cycle != first.accept_cycle + 1 || first.valid_cycle > first.accept_cycle)
-    h.fail(fmt("issue probe: read ARVALID %llu, accepted %llu, issued %llu; an idle block issues one cycle after "
+  else if (first.admit_cycle != first.accept_cycle + 2 || first.valid_cycle > first.accept_cycle)
+    h.fail(fmt("issue probe: read ARVALID %llu, accepted %llu, issued %llu; an idle block issues two cycles after "
                "the handshake",
                (unsigned long long)first.valid_cycle, (unsigned long long)first.accept_cycle,
                (unsigned long long)first.admit_cycle));
