@@ -1173,7 +1173,8 @@ cht_tag_arb.prove     the four progress properties          abc pdr      unbound
 cht_tag_arb.covers    c_fill_passed, c_new_passed,          smtbmc yices cover, 24   pass   4
                       c_walk_passed
 cht_up_order.checks   all eight                             abc bmc3     BMC, 12     pass   118
-cht_up_order.covers   c_join, c_partition_full, c_reuse     smtbmc yices cover, 12   pass   3
+cht_up_order.covers   c_join, c_partition_full, c_reuse,    smtbmc yices cover, 12   pass   3
+                      c_reuse_at_push
 m20                   equivalence of ``cht_dp_cmdq``        eqy, sat     --          fail   1
 ===================== ===================================== ============ =========== ====== ======== ========
 
