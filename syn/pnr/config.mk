@@ -24,11 +24,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # die sized to them, so that its clock tree and macro wires stay short. The macro placer spread
 # them over a die sized by utilization, and their clock arrived about 1 ns after the inputs.
 ifeq ($(CHT_UNIT),cht_data_path)
-export DIE_AREA = 0 0 438 460
-export CORE_AREA = 5 5 433 455
+export DIE_AREA = 0 0 245 844
+export CORE_AREA = 5 5 240 839
 export MACRO_PLACEMENT_TCL = $(CHT_ROOT)/syn/pnr/data_path_macros.tcl
-# the outer macro columns stand at the die edges, so the ports go on the top and bottom edges
-export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+# the ports go on the sides of the logic band, between the macro rows
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* -exclude left:0-342 -exclude left:502-844 \
+  -exclude right:0-342 -exclude right:502-844
+# Its cells fill about 5 % of the space between the macros, so they are spread further than in
+# the other units to keep the pins of each gcell within its routing tracks.
+export PLACE_DENSITY = 0.30
 else
 export CORE_UTILIZATION ?= 40
 endif
