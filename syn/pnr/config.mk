@@ -33,6 +33,9 @@ export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* -exclude left:0-342 -e
 # Its cells fill about 5 % of the space between the macros, so they are spread further than in
 # the other units to keep the pins of each gcell within its routing tracks.
 export PLACE_DENSITY = 0.30
+# Routability-driven placement estimated a congestion of 2.5 halfway through placement, while the
+# global router found 4 overflowed gcells on the finished placement, so it is left off here.
+export GPL_ROUTABILITY_DRIVEN = 0
 else
 export CORE_UTILIZATION ?= 40
 endif
