@@ -980,12 +980,15 @@ cht_salt_mgr   150 ps
 cht_apb_regs   150 ps
 ============== ================
 
-The macros of ``cht_data_path`` are placed by hand (``syn/pnr/data_path_macros.tcl``) on a 438 by 460 um die. The 32
-data array macros stand in eight columns of four, with their pins facing 40 um logic channels. The read data of a
-column tile is an OR over its 16 macros, and its write data goes to all 16, so each column tile faces two neighbouring
-channels, one per group, and columns that share no channel stand back to back. The outer columns stand at the die edges,
-so the ports are placed on the top and bottom edges. The 24 fill and writeback buffer macros stand in back-to-back pairs
-in one row above the array, below a band of about 60 um that holds most of the unit's logic and ports. Every other unit is placed on a die sized for 40 % utilization by the macro placer.
+The macros of ``cht_data_path`` are placed by hand (``syn/pnr/data_path_macros.tcl``) on a 245 by 844 um die, so that
+no wide bus crosses a macro, where M6 is the only horizontal routing layer. Each column tile of the data array stands in
+two columns of eight macros facing one 50 um channel, group 0 on the left and group 1 on the right, because synthesis
+pairs the and-or terms of the two groups in no fixed order. A logic band 160 um high, which holds the 24 buffer macros
+and the ports, runs across the middle of the die with four rows of each column below it and four above, and the rows
+are split so that the fewest read tree gates take inputs from both halves. The unit's cells fill about 5 % of the space
+between the macros and are placed at a target density of 0.30, without the placer's routability mode, whose estimate
+halfway through placement was far above what the global router later found. Every other unit is placed on a die sized
+for 40 % utilization by the macro placer.
 
 A unit passes when every net is routed, the detailed router leaves no DRC violation, and neither corner has negative
 setup or hold slack. ``syn/pnr/check_layout.py`` reads these figures from the flow's reports and fails on a violation,
