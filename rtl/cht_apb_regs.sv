@@ -85,7 +85,6 @@ module cht_apb_regs
   line_addr_t                                             wb_err_line_r;
   logic                                                   rekey_start_r;
   logic          [          DOMAINS-1:0][   OCC_BITS-1:0] occupancy_r;
-  logic          [          DOMAINS-1:0][ QUOTA_BITS-1:0] in_use_r;
 
   // access decode
   logic                                                   access;
@@ -132,15 +131,15 @@ module cht_apb_regs
     endcase
   end
 
-  // Counts kept by other units are sampled before the read multiplexer, so the path from
-  // their counters to PRDATA stays inside this unit. A read returns the value one cycle old.
+  // Occupancy counts are sampled before the read multiplexer, so the path from the tag
+  // pipeline's counters to PRDATA stays inside this unit, and a read returns the value one cycle
+  // old. The in-use counts are registers that take an admission two cycles after it, which is
+  // already the value of the cycle before the access phase, so they are read directly.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       occupancy_r <= '0;
-      in_use_r    <= '0;
     end else begin
       occupancy_r <= i_occupancy;
-      in_use_r    <= i_in_use;
     end
   end
 
@@ -162,7 +161,7 @@ module cht_apb_regs
         FIELD_OCCUPANCY:  field_data[d] = WORD_BITS'(occupancy_r[d]);
         FIELD_HIT_COUNT:  field_data[d] = hit_r[d];
         FIELD_MISS_COUNT: field_data[d] = miss_r[d];
-        FIELD_IN_USE:     field_data[d] = WORD_BITS'(in_use_r[d]);
+        FIELD_IN_USE:     field_data[d] = WORD_BITS'(i_in_use[d]);
         default:          field_data[d] = '0;
       endcase
     end
