@@ -12,6 +12,13 @@ RTL_F := rtl/cht_llc.f
 JOBS ?= 4
 export TMPDIR ?= /tmp
 
+# compiler cache for the Verilator builds
+# The sloppiness setting lets ccache store the precompiled headers that Verilator makes.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+endif
+
 .PHONY: all lint lint-format test coverage elab model synth unit-check gls pnr mutants formal clean
 all: lint elab test
 

@@ -12,6 +12,12 @@ PARAMS_r8 := CHT_R=8
 PARAMS_small := CHT_WAYS=8 CHT_MSHRS=16 CHT_DOMAINS=4
 PARAMS := $(PARAMS_$(CONFIG))
 
+# compiler cache
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+endif
+
 ifeq ($(origin PARAMS_$(CONFIG)),undefined)
 $(error unknown CONFIG $(CONFIG))
 endif

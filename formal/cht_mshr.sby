@@ -19,9 +19,11 @@ wide: depth 13
 timeout 3000
 
 [engines]
+# Glucose (-g) decides the hazard runs and the two-entry target run faster than the default solver of bmc3.
 line_check: abc bmc3
-target_check: abc bmc3
-hazard_check: abc bmc3
+targets: abc bmc3 -g
+wide_targets: abc bmc3
+hazard_check: abc bmc3 -g
 cover_check: smtbmc yices
 
 [script]

@@ -1,11 +1,11 @@
 #!/bin/bash
-# usage: formal/run.sh [name...], every proof and the M20 check when none is named
+# usage: formal/run.sh [name...], every proof and the M20 check when none is named, longest first
 # a name is an sby file in formal/, or file.task for one task of it
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$root/build/formal
 jobs=${JOBS:-$(nproc)}
-names=${*:-cht_mshr.targets cht_mshr.hazards m20 cht_mshr.wide_targets cht_dp_wb_buf cht_mshr.lines cht_mshr.covers cht_mshr.wide_lines cht_mshr.wide_hazards cht_mshr.wide_covers cht_up_admit cht_mshr_pick cht_up_order.checks cht_up_order.covers cht_tag_arb.prove cht_tag_arb.covers}
+names=${*:-cht_mshr.targets cht_mshr.hazards m20 cht_up_order.checks cht_mshr.covers cht_mshr.wide_targets cht_dp_wb_buf cht_mshr.wide_covers cht_mshr.wide_hazards cht_mshr.lines cht_mshr.wide_lines cht_up_admit cht_mshr_pick cht_up_order.covers cht_tag_arb.prove cht_tag_arb.covers}
 export TMPDIR=/tmp
 
 # gold and gate copies of the file that M20 changes, the gate with the row's new text

@@ -12,6 +12,11 @@ limit=${MUTANT_TIMEOUT:-900}
 # keep caller settings out of the benches
 unset UP_RTL UP_TAG SEED CONFIG DEFINES REQUESTS PLUSARGS BUILDS CHT_BUILD JOBS MAKEFLAGS MFLAGS MAKELEVEL
 
+# compiler cache, so that a mutant bench compiles only the files that its mutation changes
+if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros}
+fi
+
 # one bench in one copy, exit status 0 pass, 1 fail, 3 no build, 4 time limit, 5 unknown bench
 bench() {
   local test=$1 copy=$2 start=$SECONDS
@@ -21,8 +26,9 @@ bench() {
       bash dv/unit/up/run.sh
       ;;
     unit:tag)
-      make -C dv/unit/tag "$copy/build/tag/default/Vtb_cht_tag_pipe" || return 3
-      make -C dv/unit/tag run
+      # relative paths keep the copy's folder out of the generated code, so that the compiler cache serves every copy
+      make -C dv/unit/tag ROOT=../../.. CURDIR=. ../../../build/tag/default/Vtb_cht_tag_pipe || return 3
+      make -C dv/unit/tag ROOT=../../.. CURDIR=. run
       ;;
     unit:mshr)
       make -C dv/unit/mshr ../../../build/mshr/default/Vtb_cht_mshr || return 3
