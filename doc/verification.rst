@@ -184,24 +184,71 @@ change in test speed or in the coverage file written.
 Times
 ~~~~~
 
-A ``.ci/run`` of this revision (0b7d69f), in a clean clone with an empty ``HOME`` on the 8-core development machine,
-took 2,571 s (43 minutes) and 15,832 s of CPU time, with every step passing. A synthesis, four unit checks, two layouts
-and the gate-level run shared the machine.
+Times are given in CPU seconds, because the development machine is shared and its wall-clock times follow the load of
+other jobs. The first column is the ``.ci/run`` of revision 0b7d69f, in a clean clone with an empty ``HOME`` on the
+8-core development machine with 8 job slots. It took 2,571 s and 15,832 s of CPU time, with every step passing. The
+second column was measured on the same machine in a clean clone of this revision with ``JOBS=2`` (two job slots, not
+pinned with ``taskset``), at a load average of 16 to 27 from other jobs. ``make formal`` and ``make mutants`` ran side
+by side on one pool of two slots with an empty compiler cache. ``make lint`` and ``make elab`` come from a ``.ci/run``
+with ``JOBS=2`` that was stopped during the harness builds, because the full run would not have finished on the loaded
+machine in the time available. ``make test`` and ``make coverage`` were not run again after the changes.
 
-=========== ====== ======== ========== =====================================================================
-Step        Result Wall (s) CPU (s)    Note
-=========== ====== ======== ========== =====================================================================
-lint        pass   30       67
-elab        pass   16       54
-test        pass   2,520    7,877      ``perf_miss`` reported as KNOWN at the five builds
-coverage    pass   49       48         lines 99.7%, branches 97.1%, no cover point missed
-formal      pass   1,829    2,724      16 runs, the MSHR runs to depth 18 and 13 taking 2,043 s of wall time
-mutants     pass   1,912    5,062      27 killed, M20 equivalent, M10 and M34 waived
-=========== ====== ======== ========== =====================================================================
+=========== ========== ========== ===================================================================
+Step        Before (s) After (s)  Result after the changes
+=========== ========== ========== ===================================================================
+lint        67         67         pass
+elab        54         54         pass
+test        7,877      not run    estimated at about 7,400 s
+coverage    48         not run
+formal      2,724      1,386      16 runs pass, with the same depth and cover lines as before
+mutants     5,062      2,137      27 killed, M20 equivalent, M10 and M34 waived, as before
+=========== ========== ========== ===================================================================
 
-On 2 cores the same CPU time gives about 132 minutes, over the two-hour limit of a CI run. That figure is an estimate
-and was not measured. The MSHR proofs, which now run to the depths that reach an entry's reuse, and the mutant runs
-take most of the growth.
+Three changes give these savings, and none of them changes a test, a build, a proof depth or a mutant.
+
+- Every Verilator build compiles through ccache, which ``.ci/run`` installs when it is missing and keeps in
+  ``build/ccache``, empty at the start of a run. A mutant bench then compiles only the files that its mutation
+  changes, and the control benches of ``make mutants`` reuse the objects of the unit benches of ``make test``. The
+  mutant copies build the tag bench with relative paths, because the absolute path of a copy would otherwise appear in
+  the generated code. In the run above, 687 of 922 compiles came from the cache, and every mutant was still killed by
+  the same check as before. The control benches started with an empty cache there, while in ``.ci/run`` they find the
+  objects of ``make test``, except those of the tag bench.
+- The hazard runs and the two-entry target run of the MSHR proof use Glucose (``abc bmc3 -g``). The two-entry hazard
+  run fell from 1,450 s to 313 s and the target run from 575 s to 425 s, both still to 18 frames.
+- ``formal/run.sh`` starts the proofs longest first.
+
+Each part was also measured on its own with ``JOBS=2``.
+
+========================================================= ======================= =================================
+Part                                                      CPU (s)                 Note
+========================================================= ======================= =================================
+default harness build with coverage                       438                     Verilator 20, model 215, harness
+                                                                                  and tests 180, runtime 23
+salt benches, default build, without ccache               159                     153 of it C++ compiles
+salt benches in a mutant copy, from the cache             16                      23 with M26, which recompiles
+                                                                                  one file and is killed
+mutant benches up, tag, MSHR, data path, salt, empty      119, 192, 109, 40, 108
+cache
+the same benches in a second copy                         10, 127, 88, 7, 14      tag still with absolute paths
+tag bench build in a second copy                          131, 39                 testbench path absolute, every
+                                                                                  path relative
+========================================================= ======================= =================================
+
+The makefiles of the MSHR and tag benches compile at ``-O0``, and most of the time of these benches from the cache
+is simulation.
+
+Some candidates saved nothing and were left out. ``OPT_FAST=-Os`` for the harness build took 458 s against 438 s.
+``-O1`` for the tag and MSHR benches raised their runs with an empty cache from 192 s and 109 s to 418 s and 348 s.
+Whether the faster simulation would repay that in the mutant runs, where most objects come from the cache, was not
+measured. CaDiCaL (``abc bmc3 -c``) was slower than the default solver on the hazard run, and Bitwuzla and
+Boolector gave the MSHR covers no gain over Yices.
+
+The estimate for ``make test`` assumes that the harness builds and the top-level tests cost what they did before, less
+about 500 s for the Verilator runtime, which the 32 unit bench builds now compile once for each set of compiler
+flags instead of once each. Two cores then need about
+11,100 s of CPU time, or about 92 minutes, which is inside the two-hour limit of a CI run but not by a wide margin.
+That figure is an estimate, not a measurement. The harness builds (about 2,200 s) and the top-level simulations take
+most of what is left.
 
 Gate-level simulation
 ---------------------
