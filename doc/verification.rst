@@ -243,7 +243,8 @@ Whether the faster simulation would repay that in the mutant runs, where most ob
 measured. CaDiCaL (``abc bmc3 -c``) was slower than the default solver on the hazard run, and Bitwuzla and
 Boolector gave the MSHR covers no gain over Yices.
 
-The estimate for ``make test`` assumes that the harness builds and the top-level tests cost what they did before, less
+The five unit benches of ``make test``, run on their own on two slots with an empty cache, took 1,654 s and passed,
+with 143 of their 464 compiles taken from the cache. The estimate for ``make test`` assumes that the harness builds and the top-level tests cost what they did before, less
 about 500 s for the Verilator runtime, which the 32 unit bench builds now compile once for each set of compiler
 flags instead of once each. Two cores then need about
 11,100 s of CPU time, or about 92 minutes, which is inside the two-hour limit of a CI run but not by a wide margin.
