@@ -198,7 +198,7 @@ Step        Before (s) After (s)  Result after the changes
 =========== ========== ========== ===================================================================
 lint        67         67         pass
 elab        54         54         pass
-test        7,877      not run    estimated at about 7,400 s
+test        7,877      not run    estimated at about 6,800 s
 coverage    48         not run
 formal      2,724      1,386      16 runs pass, with the same depth and cover lines as before
 mutants     5,062      2,137      27 killed, M20 equivalent, M10 and M34 waived, as before
@@ -224,11 +224,12 @@ Part                                                      CPU (s)               
 ========================================================= ======================= =================================
 default harness build with coverage                       438                     Verilator 20, model 215, harness
                                                                                   and tests 180, runtime 23
+r1 harness build after the default one, one cache         278                     38 of 97 compiles from the cache,
+                                                                                  the default build 452
 salt benches, default build, without ccache               159                     153 of it C++ compiles
 salt benches in a mutant copy, from the cache             16                      23 with M26, which recompiles
                                                                                   one file and is killed
-mutant benches up, tag, MSHR, data path, salt, empty      119, 192, 109, 40, 108
-cache
+mutant benches, empty cache                               119, 192, 109, 40, 108  up, tag, MSHR, data path, salt
 the same benches in a second copy                         10, 127, 88, 7, 14      tag still with absolute paths
 tag bench build in a second copy                          131, 39                 testbench path absolute, every
                                                                                   path relative
@@ -244,12 +245,13 @@ measured. CaDiCaL (``abc bmc3 -c``) was slower than the default solver on the ha
 Boolector gave the MSHR covers no gain over Yices.
 
 The five unit benches of ``make test``, run on their own on two slots with an empty cache, took 1,654 s and passed,
-with 143 of their 464 compiles taken from the cache. The estimate for ``make test`` assumes that the harness builds and the top-level tests cost what they did before, less
-about 500 s for the Verilator runtime, which the 32 unit bench builds now compile once for each set of compiler
-flags instead of once each. Two cores then need about
-11,100 s of CPU time, or about 92 minutes, which is inside the two-hour limit of a CI run but not by a wide margin.
-That figure is an estimate, not a measurement. The harness builds (about 2,200 s) and the top-level simulations take
-most of what is left.
+with 143 of their 464 compiles taken from the cache. The estimate for ``make test`` assumes that the top-level tests
+cost what they did before. It takes off about 500 s for the Verilator runtime, which the 32 unit bench builds now
+compile once for each set of compiler flags instead of once each, and about 600 s for the harness objects that the r1,
+r2, r8 and small builds take from the default build. Two cores then need about 10,500 s of CPU time, or about 88
+minutes, which is inside the two-hour limit of a CI run but not by a wide margin. That figure is an estimate, not a
+measurement. The harness builds (about 1,600 s with the cache) and the top-level simulations take most of what is
+left.
 
 Gate-level simulation
 ---------------------
