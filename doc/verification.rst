@@ -192,8 +192,8 @@ pinned with ``taskset``), at a load average of 16 to 27 from other jobs. ``make 
 by side on one pool of two slots with an empty compiler cache. ``make lint`` and ``make elab`` come from a ``.ci/run``
 with ``JOBS=2`` that was stopped during the harness builds, because the full run would not have finished on the loaded
 machine in the time available. ``make test`` and ``make coverage`` were not run again in full after the changes.
-The r1 and small harnesses were built through one cache after the default harness, and their 91 tests each gave the
-same verdicts as before (``perf_miss`` failing, as listed), with coverage data files byte for byte identical to those of
+The r1, small and r8 harnesses were built through one cache after the default harness, and their 91 tests each gave
+the same verdicts as before (``perf_miss`` failing, as listed), with coverage data files byte for byte identical to those of
 the 0b7d69f run.
 
 =========== ========== ========== ===================================================================
@@ -201,7 +201,7 @@ Step        Before (s) After (s)  Result after the changes
 =========== ========== ========== ===================================================================
 lint        67         67         pass
 elab        54         54         pass
-test        7,877      not run    estimated at about 6,800 s, r1 and small checked
+test        7,877      not run    estimated at about 6,800 s, r1, small and r8 checked
 coverage    48         not run
 formal      2,724      1,386      16 runs pass, with the same depth and cover lines as before
 mutants     5,062      2,137      27 killed, M20 equivalent, M10 and M34 waived, as before
@@ -230,6 +230,7 @@ default harness build with coverage                       438                   
 r1 harness build after the default one, one cache         278                     38 of 97 compiles from the cache,
                                                                                   the default build 452
 small harness build after those two                       196                     38 of 78 compiles from the cache
+r8 harness build after those three                        330                     38 of 103 compiles from the cache
 salt benches, default build, without ccache               159                     153 of it C++ compiles
 salt benches in a mutant copy, from the cache             16                      23 with M26, which recompiles
                                                                                   one file and is killed
