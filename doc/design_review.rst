@@ -275,5 +275,10 @@ A test whose expectation the specification contradicts is changed to follow the 
    * - TE-6
      - test expectation
      - ``harness_probes`` expected a read to an idle block to issue into the tag pipeline in the cycle after its AR handshake. Admission now registers the request into the offer register in that cycle, and the arbiter issues it in the next.
-     - The probe expects the issue two cycles after the handshake, as the stage table of the tag pipeline gives (Microarchitecture, Stages). It still checks that the issue event names the right transaction, direction, ID, domain and line.
+     - The harness reports the admission apart from the issue. A request is admitted in a cycle when ``new_valid`` is high in the next cycle and the offer register was empty or issuing in that cycle. The probe expects an idle block to admit the read in the cycle after its handshake and to issue it in the cycle after that, and checks that both events name the right transaction, direction, ID, domain and line.
      - ``harness_probes``
+   * - TE-7
+     - test expectation
+     - The ready model of ``ready_conditions`` and ``random_ready`` took a request's issue into the tag pipeline as the moment it leaves its queue, so it saw a queue entry freed a cycle or more after admission had freed it. ``mshr_in_use_timing`` measured the read's access phase from the same issue.
+     - The ready model and ``mshr_in_use_timing`` use the admission reported by the harness (see TE-6). ``mshr_in_use_timing`` expects the count in a read whose access phase is two or more cycles after the admission and not in one whose access phase is one cycle after it, as the interface states (Flow control), and fails when its reads do not cover both cases.
+     - ``ready_conditions``, ``random_ready``, ``mshr_in_use_timing``

@@ -8,7 +8,7 @@ namespace cht {
 
 ReadyModel::ReadyModel(Harness& h) : h_(h) {
   h.add_observer(this);
-  h.on_issue([this](const IssueEvent& e, const Txn* t) { issued(e, t); });
+  h.on_admission([this](const AdmissionEvent& e, const Txn* t) { admitted(e, t); });
 }
 
 void ReadyModel::on_reset() {
@@ -19,10 +19,15 @@ void ReadyModel::on_reset() {
   w_order_.clear();
   slot_unadmitted_.clear();
   slot_unanswered_.clear();
-  start_ = State();
+  accepted_now_.clear();
+  done_now_.clear();
 }
 
-void ReadyModel::on_up_accept(const Txn& t) {
+void ReadyModel::on_up_accept(const Txn& t) { accepted_now_.push_back(t); }
+
+void ReadyModel::on_up_done(const Txn& t) { done_now_.push_back(t); }
+
+void ReadyModel::accept(const Txn& t) {
   bool erroneous = !t.legal(h_.cfg);
   queued_[t.serial] = {t.write, queue_of(t.domain, erroneous)};
   ids_[t.serial] = t.id;
@@ -35,7 +40,7 @@ void ReadyModel::on_up_accept(const Txn& t) {
   }
 }
 
-void ReadyModel::on_up_done(const Txn& t) {
+void ReadyModel::done(const Txn& t) {
   slot_unanswered_.erase(t.serial);
   slot_unadmitted_.erase(t.serial);
   queued_.erase(t.serial);
@@ -43,10 +48,10 @@ void ReadyModel::on_up_done(const Txn& t) {
   lines_.erase(t.serial);
 }
 
-// The harness matches an issue to a request by its domain bits, which an erroneous request of a
-// domain at or above DOMAINS does not keep, so those are matched here: the oldest queued erroneous
+// The harness matches an admission to a request by its domain bits, which an erroneous request of
+// a domain at or above DOMAINS does not keep, so those are matched here: the oldest queued erroneous
 // request of the direction, ID and line.
-void ReadyModel::issued(const IssueEvent& e, const Txn* t) {
+void ReadyModel::admitted(const AdmissionEvent& e, const Txn* t) {
   uint64_t serial = 0;
   bool found = false;
   if (t) {
@@ -98,7 +103,7 @@ void ReadyModel::on_cycle() {
   char buf[300];
 
   if (enabled_ && p.rst_n) {
-    const State& s = start_;
+    const State s = snapshot();
     auto cause = [&](const char* c) { low_causes[c]++; };
 
     // AR: the request on the channel, whose fields the inputs still hold
@@ -174,16 +179,19 @@ void ReadyModel::on_cycle() {
     }
   }
 
-  // W beats of this cycle, in AW order
+  // W beats, handshakes and responses of this cycle
   if (p.rst_n && p.s_wvalid && p.s_wready && !w_order_.empty()) {
     if (--w_order_.front().second == 0) w_order_.pop_front();
   }
+  for (auto& t : accepted_now_) accept(t);
+  for (auto& t : done_now_) done(t);
+  accepted_now_.clear();
+  done_now_.clear();
   if (enabled_ && unmatched_) {
-    h_.fail("ready model: an issue event matched no accepted request, so the queues are not known");
+    h_.fail("ready model: an admission event matched no accepted request, so the queues are not known");
     unmatched_ = 0;
     enabled_ = false;
   }
-  start_ = snapshot();
 }
 
 }  // namespace cht

@@ -11,10 +11,13 @@
 
 namespace cht {
 
-// ARREADY, AWREADY and WREADY predicted from the requests accepted, admitted (issue probe) and
+// ARREADY, AWREADY and WREADY predicted from the requests accepted, admitted (admission probe) and
 // answered and the W beats taken, each from the state at the start of its cycle. The write data
 // slots are freed at an unseen point between admission and the B response, so AWREADY is only
 // checked when every other condition decides it or the slots are known to be all taken or not.
+//
+// The harness reports an admission a cycle after it, so a cycle's readies are checked when its
+// admissions are known and before its own handshakes, responses and W beats are applied.
 class ReadyModel : public Observer {
  public:
   static constexpr int QUEUE_DEPTH = 4;
@@ -52,7 +55,9 @@ class ReadyModel : public Observer {
   int queue_of(uint8_t domain, bool erroneous) const { return erroneous ? h_.cfg.domains : int(domain); }
   int depth(int queue) const { return queue == h_.cfg.domains ? ERROR_QUEUE_DEPTH : QUEUE_DEPTH; }
   bool id_elsewhere(const State& s, bool write, int queue, uint8_t id) const;
-  void issued(const IssueEvent& e, const Txn* t);
+  void accept(const Txn& t);
+  void done(const Txn& t);
+  void admitted(const AdmissionEvent& e, const Txn* t);
   void mismatch(const std::string& what);
   State snapshot() const;
 
@@ -63,7 +68,7 @@ class ReadyModel : public Observer {
   std::map<uint64_t, uint64_t> lines_;
   std::deque<std::pair<uint64_t, int>> w_order_;     // writes in AW order, W beats still expected
   std::set<uint64_t> slot_unadmitted_, slot_unanswered_;
-  State start_;  // the state at the start of the cycle being checked
+  std::vector<Txn> accepted_now_, done_now_;  // applied after the cycle's check
   uint64_t ar_checked_ = 0, aw_checked_ = 0, aw_unknown_ = 0, w_checked_ = 0, mismatches_ = 0;
   uint64_t unmatched_ = 0;
 };

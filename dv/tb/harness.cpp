@@ -676,6 +676,9 @@ void Harness::drop_all() {
   wr_by_id_.clear();
   unissued_rd_.clear();
   unissued_wr_.clear();
+  unadmitted_rd_.clear();
+  unadmitted_wr_.clear();
+  offer_known_ = false;
   ar_v_ = aw_v_ = w_v_ = false;
 }
 
@@ -830,6 +833,15 @@ void Harness::complete(std::shared_ptr<Txn> x) {
       }
     done_without_issue_++;
   }
+  if (admission_sampled_ && !x->admission_seen) {
+    auto& q = (x->write ? unadmitted_wr_ : unadmitted_rd_)[x->id];
+    for (auto it = q.begin(); it != q.end(); ++it)
+      if (*it == x) {
+        q.erase(it);
+        break;
+      }
+    done_without_admission_++;
+  }
   last_progress_ = cycle_;
   for (auto* o : observers_) o->on_up_done(*x);
   Requester& r = *requesters_[size_t(x->requester)];
@@ -876,9 +888,17 @@ void Harness::sample_and_edge() {
   bool apb_done = apb_busy_ && t->i_apb_psel && t->i_apb_penable && t->o_apb_pready;
   uint32_t prdata = t->o_apb_prdata;
   bool pslverr = t->o_apb_pslverr;
-  bool issued = false;
-  IssueEvent issue;
-  if (issue_sampled_) issued = read_issue(issue);
+  bool issued = false, admitted = false;
+  IssueEvent offer;
+  if (issue_sampled_ || admission_sampled_) {
+    bool offer_valid = *static_cast<const uint8_t*>(issue_tap_.valid) & 1;
+    bool offer_issue = offer_valid && (*static_cast<const uint8_t*>(issue_tap_.issue) & 1);
+    if (offer_valid) read_request(offer);
+    issued = issue_sampled_ && offer_issue;
+    admitted = admission_sampled_ && offer_valid && offer_known_ && offer_free_;
+    offer_known_ = true;
+    offer_free_ = !offer_valid || offer_issue;
+  }
   sample_ports(true);
   protocol.sample(now, port_sample_);
   dram.pre_edge();
@@ -894,6 +914,13 @@ void Harness::sample_and_edge() {
     throw std::runtime_error("RTL assertion");
   }
 
+  // the admission is of the previous cycle, so it cannot be of a request accepted in this one
+  if (admitted) {
+    AdmissionEvent admission = offer;
+    admission.cycle = now - 1;
+    match_admission(admission);
+  }
+
   // upstream requests
   if (ar_hs) {
     auto x = ar_q_.front();
@@ -902,6 +929,7 @@ void Harness::sample_and_edge() {
     x->accept_cycle = now;
     rd_by_id_[x->id].push_back({x, 0});
     if (issue_sampled_) unissued_rd_[x->id].push_back(x);
+    if (admission_sampled_) unadmitted_rd_[x->id].push_back(x);
     for (auto* o : observers_) o->on_up_accept(*x);
   }
   if (aw_hs) {
@@ -911,12 +939,13 @@ void Harness::sample_and_edge() {
     x->accept_cycle = now;
     wr_by_id_[x->id].push_back({x, 0});
     if (issue_sampled_) unissued_wr_[x->id].push_back(x);
+    if (admission_sampled_) unadmitted_wr_[x->id].push_back(x);
     for (auto* o : observers_) o->on_up_accept(*x);
   }
   // a request may issue in the cycle of its own handshake, so handshakes are taken first
   if (issued) {
-    issue.cycle = now;
-    match_issue(issue);
+    offer.cycle = now;
+    match_issue(offer);
   }
 
   if (w_hs) {
@@ -1215,7 +1244,7 @@ bool Harness::find_issue_tap() {
 
 void Harness::on_issue(IssueCallback f) {
   if (!issue_sampled_) {
-    if (!find_issue_tap()) {
+    if (!tap_found_ && !(tap_found_ = find_issue_tap())) {
       fail("issue probe: new_valid, new_req or new_issue of TOP.cht_llc not public or not of the expected width");
       return;
     }
@@ -1224,9 +1253,19 @@ void Harness::on_issue(IssueCallback f) {
   issue_callbacks_.push_back(std::move(f));
 }
 
-bool Harness::read_issue(IssueEvent& e) {
-  if (!(*static_cast<const uint8_t*>(issue_tap_.valid) & 1)) return false;
-  if (!(*static_cast<const uint8_t*>(issue_tap_.issue) & 1)) return false;
+void Harness::on_admission(AdmissionCallback f) {
+  if (!admission_sampled_) {
+    if (!tap_found_ && !(tap_found_ = find_issue_tap())) {
+      fail("admission probe: new_valid, new_req or new_issue of TOP.cht_llc not public or not of the expected width");
+      return;
+    }
+    admission_sampled_ = true;
+    offer_known_ = false;
+  }
+  admission_callbacks_.push_back(std::move(f));
+}
+
+void Harness::read_request(IssueEvent& e) {
   auto row = read_signal(issue_tap_.req, issue_tap_.req_bits);
   int pos = 0;
   auto field = [&](int width) {
@@ -1245,7 +1284,6 @@ bool Harness::read_issue(IssueEvent& e) {
   e.line = field(42);
   e.is_error = field(1) != 0;
   e.is_write = field(1) != 0;
-  return true;
 }
 
 void Harness::match_issue(const IssueEvent& e) {
@@ -1265,6 +1303,25 @@ void Harness::match_issue(const IssueEvent& e) {
   else
     issues_unmatched_++;
   for (auto& f : issue_callbacks_) f(e, matched);
+}
+
+void Harness::match_admission(const AdmissionEvent& e) {
+  auto& q = (e.is_write ? unadmitted_wr_ : unadmitted_rd_)[e.id];
+  const Txn* matched = nullptr;
+  for (auto it = q.begin(); it != q.end(); ++it) {
+    Txn& x = **it;
+    if (line_of(x.addr) != e.line || (x.domain & 7) != e.domain) continue;
+    x.admission_cycle = e.cycle;
+    x.admission_seen = true;
+    matched = &x;
+    q.erase(it);
+    break;
+  }
+  if (matched)
+    admissions_matched_++;
+  else
+    admissions_unmatched_++;
+  for (auto& f : admission_callbacks_) f(e, matched);
 }
 
 uint64_t Harness::wait_init(uint64_t limit) {

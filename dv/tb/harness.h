@@ -30,6 +30,9 @@
 //   on_issue   reports every request that issues into the tag pipeline (new_valid, new_req and
 //              new_issue of TOP.cht_llc, read through the same scope table) and matches it to
 //              its upstream transaction, which gets its admit_cycle.
+//   on_admission  reports every admission, the cycle a request leaves its queue for the offer
+//              register, from the same three signals a cycle later, and matches it likewise
+//              (admission_cycle).
 //
 // bench.h adds the reference model and the usual start and finish of a test, traffic.h a
 // random traffic generator; ref_model.h checks every response (register it as an observer).
@@ -102,6 +105,8 @@ struct Txn {
   uint64_t accept_cycle = 0;     // AR or AW handshake
   uint64_t admit_cycle = 0;      // issued into the tag pipeline (only while on_issue is in use)
   bool admitted = false;
+  uint64_t admission_cycle = 0;  // left its queue (only while on_admission is in use)
+  bool admission_seen = false;
   uint64_t first_cycle = 0;      // first R beat or B
   uint64_t done_cycle = 0;       // last R beat or B
   std::vector<Beat> rdata;       // R beats as received
@@ -342,6 +347,13 @@ struct IssueEvent {
 // event's domain and line that has not issued yet; null when there is none
 using IssueCallback = std::function<void(const IssueEvent&, const Txn* matched)>;
 
+// An admission has the fields of new_req in the cycle after it. The offer register loads the
+// request admitted in cycle c at the end of c when it is empty or its request issues in c, so c
+// is an admission exactly when new_valid is high in c + 1 and new_valid was low or new_issue high
+// in c. Matched like an issue, against the transactions not yet admitted.
+using AdmissionEvent = IssueEvent;
+using AdmissionCallback = std::function<void(const AdmissionEvent&, const Txn* matched)>;
+
 // callbacks on every handshake; the reference model implements this
 class Observer {
  public:
@@ -428,6 +440,12 @@ class Harness {
   uint64_t issues_matched() const { return issues_matched_; }
   uint64_t issues_unmatched() const { return issues_unmatched_; }
   uint64_t done_without_issue() const { return done_without_issue_; }  // completed, never issued
+  // Admission events, sampled only after the first on_admission call. The cycle after a reset or
+  // the first call has no admission reported, since the offer register's previous cycle is unknown.
+  void on_admission(AdmissionCallback f);
+  uint64_t admissions_matched() const { return admissions_matched_; }
+  uint64_t admissions_unmatched() const { return admissions_unmatched_; }
+  uint64_t done_without_admission() const { return done_without_admission_; }
 
   // errors
   void fail(const std::string& msg);
@@ -477,13 +495,21 @@ class Harness {
     int order_bits = 0;
   };
   bool find_issue_tap();
-  bool read_issue(IssueEvent& e);
+  void read_request(IssueEvent& e);
   void match_issue(const IssueEvent& e);
+  void match_admission(const AdmissionEvent& e);
   IssueTap issue_tap_;
+  bool tap_found_ = false;
   bool issue_sampled_ = false;
   std::vector<IssueCallback> issue_callbacks_;
   std::map<uint8_t, std::deque<std::shared_ptr<Txn>>> unissued_rd_, unissued_wr_;
   uint64_t issues_matched_ = 0, issues_unmatched_ = 0, done_without_issue_ = 0;
+  bool admission_sampled_ = false;
+  bool offer_known_ = false;  // offer_free_ holds for the previous cycle
+  bool offer_free_ = false;   // the offer register could load in the previous cycle
+  std::vector<AdmissionCallback> admission_callbacks_;
+  std::map<uint8_t, std::deque<std::shared_ptr<Txn>>> unadmitted_rd_, unadmitted_wr_;
+  uint64_t admissions_matched_ = 0, admissions_unmatched_ = 0, done_without_admission_ = 0;
   uint64_t serial_ = 0;
   uint64_t last_progress_ = 0;
   uint64_t r_beats_ = 0, up_done_ = 0;

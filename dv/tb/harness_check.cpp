@@ -38,7 +38,7 @@ void expect_span(Harness& h, const char* what, const std::map<uint64_t, uint64_t
 
 }  // namespace
 
-// the memory latency override and the issue probe of the harness itself
+// the memory latency override and the admission and issue probes of the harness itself
 CHT_TEST(harness_probes) {
   Bench b(ctx);
   Harness& h = b.h;
@@ -51,22 +51,39 @@ CHT_TEST(harness_probes) {
     if (x && (x->write != e.is_write || x->id != e.id || line_of(x->addr) != e.line))
       h.fail("issue probe matched a transaction of another direction, ID or line");
   });
+  std::vector<AdmissionEvent> admissions;
+  h.on_admission([&](const AdmissionEvent& e, const Txn* x) {
+    admissions.push_back(e);
+    if (x && (x->write != e.is_write || x->id != e.id || line_of(x->addr) != e.line))
+      h.fail("admission probe matched a transaction of another direction, ID or line");
+    if (x && x->admitted)
+      h.fail(fmt("admission probe: a request admitted in cycle %llu had issued in cycle %llu",
+                 (unsigned long long)e.cycle, (unsigned long long)x->admit_cycle));
+  });
   b.start();
 
   // one read to an idle block is admitted in the cycle after its handshake and issues in the next
   const uint64_t slow = 0x123456, plain = 0x234567, asked = 0x345678, other = 0x456789;
   h.dram.set_read_latency(slow, 300);
   Txn first = blocking_read(h, r, slow << 6, 3, 0);
+  if (!first.admission_seen)
+    h.fail("admission probe: the first read was never admitted");
+  else if (first.admission_cycle != first.accept_cycle + 1 || first.valid_cycle > first.accept_cycle)
+    h.fail(fmt("admission probe: read ARVALID %llu, accepted %llu, admitted %llu; an idle block admits in the cycle "
+               "after the handshake",
+               (unsigned long long)first.valid_cycle, (unsigned long long)first.accept_cycle,
+               (unsigned long long)first.admission_cycle));
   if (!first.admitted)
     h.fail("issue probe: the first read never issued");
-  else if (first.admit_cycle != first.accept_cycle + 2 || first.valid_cycle > first.accept_cycle)
-    h.fail(fmt("issue probe: read ARVALID %llu, accepted %llu, issued %llu; an idle block issues two cycles after "
-               "the handshake",
-               (unsigned long long)first.valid_cycle, (unsigned long long)first.accept_cycle,
-               (unsigned long long)first.admit_cycle));
+  else if (first.admit_cycle != first.accept_cycle + 2)
+    h.fail(fmt("issue probe: read accepted %llu, issued %llu; an idle block issues in the cycle after the admission",
+               (unsigned long long)first.accept_cycle, (unsigned long long)first.admit_cycle));
   if (events.size() != 1 || events[0].is_write || events[0].is_error || events[0].id != 3 || events[0].domain != 0 ||
       events[0].line != slow)
     h.fail(fmt("issue probe: %zu events for one read, or its fields decoded wrong", events.size()));
+  if (admissions.size() != 1 || admissions[0].is_write || admissions[0].is_error || admissions[0].id != 3 ||
+      admissions[0].domain != 0 || admissions[0].line != slow)
+    h.fail(fmt("admission probe: %zu events for one read, or its fields decoded wrong", admissions.size()));
   expect_span(h, "read latency set for one line", down.ar, down.read_done, slow, 301, 301 + SLACK);
 
   // the override is used once; other lines keep the random range
@@ -89,6 +106,11 @@ CHT_TEST(harness_probes) {
   h.dram.set_write_latency(written, 400);
   Txn wr = blocking_write(h, w, written << 6, 0x12, 1, Bench::beats_of(b.random_line()), strobes_full());
   if (!wr.admitted) h.fail("issue probe: the write never issued");
+  if (!wr.admission_seen || (wr.admitted && wr.admission_cycle >= wr.admit_cycle))
+    h.fail("admission probe: the write was not admitted ahead of its issue");
+  if (admissions.empty() || !admissions.back().is_write || admissions.back().id != 0x12 ||
+      admissions.back().domain != 1 || admissions.back().line != written)
+    h.fail("admission probe: the write's event missing or decoded wrong");
   h.run_until([&] { return down.b.count(written) != 0; }, 400 + 20 * SLACK);
   expect_span(h, "write latency set for one line", down.write_done, down.b, written, 400, 400 + SLACK);
 
@@ -97,6 +119,12 @@ CHT_TEST(harness_probes) {
                (unsigned long long)h.issues_unmatched(), (unsigned long long)h.done_without_issue()));
   if (h.issues_matched() != 5)
     h.fail(fmt("issue probe: %llu matched events for 5 requests", (unsigned long long)h.issues_matched()));
+  if (h.admissions_unmatched() || h.done_without_admission())
+    h.fail(fmt("admission probe: %llu events without a transaction, %llu transactions done without an event",
+               (unsigned long long)h.admissions_unmatched(), (unsigned long long)h.done_without_admission()));
+  if (h.admissions_matched() != 5 || admissions.size() != 5)
+    h.fail(fmt("admission probe: %llu matched of %zu events for 5 requests", (unsigned long long)h.admissions_matched(),
+               admissions.size()));
   int errors = b.finish();
   if (errors) fprintf(stderr, "harness_probes: first error: %s\n", h.first_error().c_str());
   return errors;

@@ -292,16 +292,16 @@ CHT_TEST(id_partition_full_writes) {
 
 // MSHR_IN_USE counts an admission from the cycle after it, and a read returns the count of the cycle
 // before its access phase. A miss of domain 0 waits without a token until its quota is raised, and
-// the register is read with its access phase swept over the cycles around the miss's issue.
+// the register is read with its access phase swept over the cycles around the miss's admission.
 CHT_TEST(mshr_in_use_timing) {
   return verdict("mshr_in_use_timing", [&](std::string& note) {
     Bench b(ctx, watchdog());
     Harness& h = b.h;
     assert_mode(h);
     Requester& r0 = h.add_requester(0, 15, 0, 16);
-    std::map<uint64_t, uint64_t> issued;
-    h.on_issue([&](const IssueEvent& e, const Txn* t) {
-      if (t) issued[t->serial] = e.cycle;
+    std::map<uint64_t, uint64_t> admitted;
+    h.on_admission([&](const AdmissionEvent& e, const Txn* t) {
+      if (t) admitted[t->serial] = e.cycle;
     });
     uint64_t read_access = 0;
     struct Probe : Observer {
@@ -315,6 +315,7 @@ CHT_TEST(mshr_in_use_timing) {
     b.start();
     uint32_t q = uint32_t(h.cfg.mshrs / h.cfg.domains);
     std::string seen;
+    std::set<int64_t> offsets;
     int checked = 0;
     for (int k = 0; k < 8; k++) {
       if (h.apb_write(reg::dom(0, reg::MSHR_QUOTA), 0)) h.fail("MSHR_QUOTA[0] write of 0 refused");
@@ -327,13 +328,14 @@ CHT_TEST(mshr_in_use_timing) {
       uint32_t v = h.apb_rd(reg::dom(0, reg::MSHR_IN_USE));
       uint64_t p = read_access;
       h.tick(30);
-      if (!issued.count(s)) {
-        h.fail(fmt("round %d: the miss did not issue within 30 cycles of its quota", k));
+      if (!admitted.count(s)) {
+        h.fail(fmt("round %d: the miss was not admitted within 30 cycles of its quota", k));
         h.drain();
         continue;
       }
-      int64_t off = int64_t(p) - int64_t(issued[s]);
+      int64_t off = int64_t(p) - int64_t(admitted[s]);
       uint32_t expect = off >= 2 ? 1 : 0;
+      offsets.insert(off);
       checked++;
       if (v != expect)
         h.fail(fmt("round %d: MSHR_IN_USE[0] read with its access phase %lld cycles after the miss's admission returned "
@@ -341,9 +343,11 @@ CHT_TEST(mshr_in_use_timing) {
                    k, (long long)off, v, expect));
       seen += fmt(" %lld:%u", (long long)off, v);
       fprintf(stderr, "mshr_in_use_timing: round %d: admission at %llu, read access phase at %llu, value %u\n", k,
-              (unsigned long long)issued[s], (unsigned long long)p, v);
+              (unsigned long long)admitted[s], (unsigned long long)p, v);
       h.drain();
     }
+    if (!offsets.count(1) || !offsets.count(2))
+      h.fail("the reads did not cover access phases one and two cycles after the admission");
     note = fmt("%d reads, access phase minus admission:value%s", checked, seen.c_str());
     return b.finish();
   });
