@@ -127,6 +127,11 @@ def main():
         print(f"{args.build:8} {step:10} {cells:>9,.0f} cells {macros:>4} macros  setup "
               f"{report['worst_slack']:>9.1f} ps  hold {report['worst_hold_slack']:>7.1f} ps  "
               f"tns {report['tns']:>12.1f} ps")
+    # the buffered netlist is the sign-off point, so negative slack there fails the build
+    for key, name in (("worst_slack", "setup"), ("worst_hold_slack", "hold")):
+        if timing[1][key] < 0:
+            print(f"{args.build:8} buffered   negative {name} slack")
+            status = 1
     glue = total - sum(units.values())
     for unit in UNITS + ["top level"]:
         cells = glue if unit == "top level" else units[unit]

@@ -250,5 +250,6 @@ echo "mutants ${#selected[@]}, wall time $((SECONDS - begin)) s"
 for status in KILLED SURVIVED WAIVED EQUIVALENT NOBUILD TIMEOUT LINE_GONE ERROR; do
   [ -n "${count[$status]:-}" ] && echo "  $status ${count[$status]}"
 done
+# a row that does not build or whose line moved has not been run, so the table must be mended first
 [ -n "${count[NOBUILD]:-}${count[LINE_GONE]:-}" ] && echo "rows that do not build or whose line is gone need review in mutants.tsv"
-[ -z "${count[SURVIVED]:-}${count[TIMEOUT]:-}${count[ERROR]:-}" ]
+[ -z "${count[SURVIVED]:-}${count[TIMEOUT]:-}${count[ERROR]:-}${count[NOBUILD]:-}${count[LINE_GONE]:-}" ]
