@@ -613,12 +613,17 @@ response space.
 WAIT chains
 ~~~~~~~~~~~
 
-A WAIT entry waits on one predecessor entry. If the predecessor is a line entry it wakes when that entry's FILL decides or
-the entry is freed. If the predecessor is a WAIT entry it wakes when that entry leaves the WAIT state. A new WAIT for a line
-takes the line's youngest WAIT entry as predecessor, or the line entry when none exists, and becomes the line's WAIT tail.
-A WAIT entry that replays and must wait again keeps its place in the chain and only changes its predecessor. WAIT entries
-of one line therefore replay in decision order, every request to the line decides in that order, and a target list stays
-in age order.
+A WAIT entry waits on one predecessor entry. If the predecessor is a line entry it wakes when that entry's FILL or
+FILL_BYPASS is decided, or when the last target of a failed fill is served. If the predecessor is a WAIT entry it wakes
+when that entry's REPLAY is decided as anything but another WAIT. A new WAIT for a line takes the line's youngest WAIT
+entry as predecessor, or the line entry when none exists, and becomes the line's WAIT tail. A WAIT entry that replays
+and must wait again keeps its place in the chain and only changes its predecessor. WAIT entries of one line therefore
+replay in decision order, every request to the line decides in that order, and a target list stays in age order.
+
+The wake-up is kept in a flag of the waiting entry, set in the cycle the predecessor's event is decided, and the REPLAY
+request is formed from that flag and the entry's state alone. The event has to be caught when it happens, because the
+predecessor's index can be allocated to another line before the waiting entry replays. A FILL_RETRY is not a line end
+and wakes nothing.
 
 Writeback hazards
 ~~~~~~~~~~~~~~~~~
@@ -1037,7 +1042,7 @@ on a missing report or section, and on a line it cannot parse. ``syn/run_pnr.sh`
 otherwise lays out all six.
 
 Each run lays out a copy of ``rtl/`` and ``syn/`` under ``build/pnr/UNIT`` and records the commit it started from.
-``cht_mshr`` (37,121 cells in ``make unit-check``) has not been laid out.
+The cell counts, slacks and layout results of each unit are given with the measured results in the README.
 
 Formal
 ------
@@ -1055,48 +1060,49 @@ Yosys reads properties with ``read_slang``, which takes a clocked ``assert prope
 property is written as one boolean expression with ``disable iff (!i_rst_n)``. A check that spans cycles keeps its
 history in checker registers.
 
-============= ====================== ============================================================================
-Checker       Property               Meaning
-============= ====================== ============================================================================
-cht_mshr      a_unique_line          no two live entries hold one line
-cht_mshr      a_alloc_empty          an entry is allocated only when every request it accepted has pushed or left
-cht_mshr      a_merge_room           a merge joins an entry that holds a line and has a free target slot
-cht_mshr      a_replay_waiting       a REPLAY carries the request that its entry holds
-cht_mshr      a_push_waiting         a push from the file is the oldest request of its entry still waiting
-cht_mshr      a_free_served          a free entry holds no waiting request
-cht_mshr      a_pipe_push_order,     every push, from the pipeline or the file, carries its own order slot and is
-              a_mshr_push_order      the next in decision order of its direction and slot
-cht_mshr      a_read_after_writeback no AR is sent for a line whose writeback is waiting for its B
-cht_mshr      a_fill_after_writeback no FILL issues for such a line
-cht_dp_wb_buf a_set_at_alloc         every writeback is announced with its line and a free index when allocated
-cht_dp_wb_buf a_clear_at_b           a writeback is cleared only by its B response
-cht_dp_wb_buf a_line_table           the line table holds exactly the writebacks without B
-cht_dp_wb_buf a_aw_line              AW carries an allocated writeback's line, once
-cht_dp_wb_buf a_aw_line_order        AW is sent only after every older writeback of the line has its B
-cht_up_admit  a_tokens_conserved     a domain's in-use count equals its admissions minus its returns
-cht_up_admit  a_entries_conserved    the global count equals all admissions minus all returns
-cht_up_admit  a_quota                a domain is admitted only below its quota
-cht_up_admit  a_entries_bound        a request is admitted only while fewer than MSHRS entries are held
-cht_mshr_pick a_grant_within_count   a requester that keeps asking is granted within COUNT taken offers
-cht_mshr_pick a_offer_requested      an offer goes to a requester
-cht_up_order  a_entries_conserved    an entry's count equals its admissions minus its pushes
-cht_up_order  a_entry_id             a held entry keeps the ID it was allocated for
-cht_up_order  a_free_drained         an entry is freed only by the push that leaves it empty
-cht_up_order  a_alloc_empty          admission allocates only an entry that holds no request
-cht_up_order  a_join_owner           admission joins only an entry of its ID that is held or was just emptied
-cht_up_order  a_lookup               the lookup joins exactly when an entry keeps the ID, and names that entry
-cht_up_order  a_one_entry_per_id     no two held entries share an ID
-cht_up_order  a_partition            a partition offers its own entry exactly when one is free or the push empties one
-cht_tag_arb   a_fill_progress,       a FILL, REPLAY or NEW op that is ready issues within two consecutive ready
-              a_replay_progress,     cycles
+============= ======================== ============================================================================
+Checker       Property                 Meaning
+============= ======================== ============================================================================
+cht_mshr      a_unique_line            no two live entries hold one line
+cht_mshr      a_alloc_empty            an entry is allocated only when every request it accepted has pushed or left
+cht_mshr      a_merge_room             a merge joins an entry that holds a line and has a free target slot
+cht_mshr      a_replay_waiting         a REPLAY carries the request that its entry holds
+cht_mshr      a_push_waiting           a push from the file is the oldest request of its entry still waiting
+cht_mshr      a_free_served            a free entry holds no waiting request
+cht_mshr      a_pipe_push_order,       every push, from the pipeline or the file, carries its own order slot and is
+              a_mshr_push_order        the next in decision order of its direction and slot
+cht_mshr      a_read_after_writeback   no AR is sent for a line whose writeback is waiting for its B
+cht_mshr      a_fill_after_writeback   no FILL issues for such a line
+cht_dp_wb_buf a_set_at_alloc           every writeback is announced with its line and a free index when allocated
+cht_dp_wb_buf a_clear_at_b             a writeback is cleared only by its B response
+cht_dp_wb_buf a_line_table             the line table holds exactly the writebacks without B
+cht_dp_wb_buf a_aw_line                AW carries an allocated writeback's line, once
+cht_dp_wb_buf a_aw_line_order          AW is sent only after every older writeback of the line has its B
+cht_up_admit  a_tokens_conserved       a domain's in-use count equals its admissions minus its returns
+cht_up_admit  a_entries_conserved      the global count equals all admissions minus all returns
+cht_up_admit  a_quota                  a domain is admitted only below its quota
+cht_up_admit  a_entries_bound          a request is admitted only while fewer than MSHRS entries are held
+cht_mshr_pick a_grant_within_count     a requester that keeps asking is granted within COUNT taken offers
+cht_mshr_pick a_offer_requested        an offer goes to a requester
+cht_up_order  a_entries_conserved      an entry's count equals its admissions minus its pushes
+cht_up_order  a_entry_id               a held entry keeps the ID it was allocated for
+cht_up_order  a_free_drained           an entry is freed only by the push that leaves it empty
+cht_up_order  a_alloc_empty            admission allocates only an entry that holds no request
+cht_up_order  a_join_owner             admission joins only an entry of its ID that is held or was just emptied
+cht_up_order  a_lookup                 the lookup joins exactly when an entry keeps the ID, and names that entry
+cht_up_order  a_one_entry_per_id       no two held entries share an ID
+cht_up_order  a_partition              a partition offers its own entry exactly when one is free or the push empties one
+cht_tag_arb   a_fill_progress,         a FILL, REPLAY or NEW op that is ready issues within two consecutive ready
+              a_replay_progress,       cycles
               a_new_progress
-cht_tag_arb   a_walk_progress        a WALK that is ready issues within WALK_STARVE_SLOTS + 1 consecutive ready
-                                     cycles
-cht_tag_arb   a_fill_gives_way       an op other than a WALK goes ahead of a FILL that has its resources only in the
-                                     open slot after one a FILL took, and never ahead of a retried FILL
-MSHR wrapper  a_dq_depth             the arbiter and target service never book the command queue past its depth
-MSHR wrapper  a_r_depth, a_b_depth   the arbiter and target service never book the R or B queue past its depth
-============= ====================== ============================================================================
+cht_tag_arb   a_retried_fill_progress  a retried FILL that is ready issues within three consecutive ready cycles
+cht_tag_arb   a_walk_progress          a WALK that is ready issues within WALK_STARVE_SLOTS + 1 consecutive ready
+                                       cycles
+cht_tag_arb   a_fill_gives_way         an op other than a WALK goes ahead of a FILL that has its resources only in the
+                                       open slot after one a FILL took, and never ahead of a retried FILL
+MSHR wrapper  a_dq_depth               the arbiter and target service never book the command queue past its depth
+MSHR wrapper  a_r_depth, a_b_depth     the arbiter and target service never book the R or B queue past its depth
+============= ======================== ============================================================================
 
 The MSHR checker follows requests by their decisions and pushes alone. It keeps a copy of every entry's requests in
 arrival order, with a sequence number taken at the first decision from its own count per direction and order slot
@@ -1167,51 +1173,41 @@ holds fewer than MSHRS times (TARGETS + 1) requests, which admission guarantees.
 with a legal decision, that the MSHR file releases only held entries, and that the arbiter issues only an offered
 request.
 
-Results
-~~~~~~~
+Runs
+~~~~
 
-The proofs are listed with the engine, the depth and the result of ``make formal`` with ``JOBS=2`` on a shared
-machine. A bounded run (BMC) checks every cycle from reset up to the depth given. The admission and picker proofs are
-unbounded. The MSHR runs are given with their processor time as well, which is what they cost a machine with fewer
-cores.
+A bounded run (BMC) checks every cycle from reset up to the depth given. The admission, picker and arbiter proofs are
+unbounded. The results of ``make formal`` are given with the measured results in the README.
 
-===================== ===================================== ============ =========== ====== ======== ========
-Run                   Properties                            Engine       Depth       Result Time (s) CPU (s)
-===================== ===================================== ============ =========== ====== ======== ========
-cht_mshr.lines        a_unique_line, 2 MSHRs                abc bmc3     BMC, 18     pass   19       17
-cht_mshr.targets      a_alloc_empty to a_mshr_push_order,   abc bmc3     BMC, 18     pass   902      532
+===================== ===================================== ============== ===========
+Run                   Properties                            Engine         Depth
+===================== ===================================== ============== ===========
+cht_mshr.lines        a_unique_line, 2 MSHRs                abc bmc3       BMC, 18
+cht_mshr.targets      a_alloc_empty to a_mshr_push_order,   abc bmc3 -g    BMC, 18
                       a_dq_depth and the file's
                       assertions, 2 MSHRs
-cht_mshr.hazards      a_read_after_writeback,               abc bmc3     BMC, 18     pass   806      474
+cht_mshr.hazards      a_read_after_writeback,               abc bmc3 -g    BMC, 18
                       a_fill_after_writeback, 2 MSHRs
-cht_mshr.covers       eleven covers, 2 MSHRs                smtbmc yices cover, 18   pass   101      94
-cht_mshr.wide_lines   as ``lines``, 4 MSHRs                 abc bmc3     BMC, 13     pass   20       15
-cht_mshr.wide_targets as ``targets``, 4 MSHRs               abc bmc3     BMC, 13     pass   180      128
-cht_mshr.wide_hazards as ``hazards``, 4 MSHRs               abc bmc3     BMC, 13     pass   34       31
-cht_mshr.wide_covers  eight covers, 4 MSHRs                 smtbmc yices cover, 13   pass   54       54
-cht_dp_wb_buf         all five                              abc bmc3     BMC, 13     pass   67
-cht_up_admit          all four                              abc pdr      unbounded   pass   21
-cht_mshr_pick         both, COUNT 4                         abc pdr      unbounded   pass   1
-cht_tag_arb.prove     the four progress properties          abc pdr      unbounded   pass   2
-cht_tag_arb.covers    c_fill_passed, c_new_passed,          smtbmc yices cover, 24   pass   4
-                      c_walk_passed
-cht_up_order.checks   all eight                             abc bmc3     BMC, 12     pass   118
-cht_up_order.covers   c_join, c_partition_full, c_reuse,    smtbmc yices cover, 12   pass   3
+cht_mshr.covers       eleven covers, 2 MSHRs                smtbmc yices   cover, 18
+cht_mshr.wide_lines   as ``lines``, 4 MSHRs                 abc bmc3       BMC, 13
+cht_mshr.wide_targets as ``targets``, 4 MSHRs               abc bmc3       BMC, 13
+cht_mshr.wide_hazards as ``hazards``, 4 MSHRs               abc bmc3 -g    BMC, 13
+cht_mshr.wide_covers  eight covers, 4 MSHRs                 smtbmc yices   cover, 13
+cht_dp_wb_buf         all five                              abc bmc3       BMC, 13
+cht_up_admit          all four                              abc pdr        unbounded
+cht_mshr_pick         both, COUNT 4                         abc pdr        unbounded
+cht_tag_arb.prove     the five progress properties and      abc pdr        unbounded
+                      a_fill_gives_way
+cht_tag_arb.covers    all five                              smtbmc yices   cover, 24
+cht_up_order.checks   all eight                             abc bmc3       BMC, 12
+cht_up_order.covers   c_join, c_partition_full, c_reuse,    smtbmc yices   cover, 12
                       c_reuse_at_push
-m20                   equivalence of ``cht_dp_cmdq``        eqy, sat     --          fail   1
-===================== ===================================== ============ =========== ====== ======== ========
+m20                   equivalence of ``cht_dp_cmdq``        eqy            --
+===================== ===================================== ============== ===========
 
-``make formal`` with ``JOBS=2`` took 1,211 s on a machine loaded with about twice as many jobs as it has cores, and
-its runs used 1,523 s of processor time, 1,320 s of it in the MSHR runs. The two MSHR cover runs were run again alone
-after ``c_merge_last`` was added, and their rows give that run. The four MSHR runs it replaces (4 MSHRs, depths
-18, 15, 15 and 18) took 4,103 s on such a machine. M20 failed at once, because its row in ``dv/mutants/mutants.tsv``
-names line 491 of ``cht_dp_cmdq.sv`` while the merge loop now starts at line 560, so its equivalence was not checked in
-that run.
-
-Before the MSHR runs were deepened, the whole target took about 2 minutes with the order table run at depth 8 (14
-seconds). That run was then deepened to
-12 and run alone. The MSHR proof sees the compare stage's hits as free inputs rather than computing them
-from free tag rows.
+Glucose (``abc bmc3 -g``) decides the hazard runs and the two-entry target run faster than the default solver of
+``bmc3``. Every MSHR run has a timeout of 3,000 s, and a run that reaches it fails. The MSHR proof sees the compare
+stage's hits as free inputs rather than computing them from free tag rows.
 
 The MSHR cover runs give the cycle from reset at which each sequence is first reached, so a bounded run of depth N
 checks every sequence whose cycle is below N. Both builds reach each cover at the same cycle except
@@ -1243,7 +1239,7 @@ found. abc pdr had not converged when it was stopped. With 4 MSHRs it was at fra
 minutes and at frame 6 for the hazards after four. With 2 MSHRs it was at frame 7 for the unique lines after four
 minutes and at frame 8 for the hazards when its 21-minute timeout ended it. K-induction would need invariants that tie
 the checker's copy of every entry to the file's own state, and was not tried. The same properties are checked over
-longer sequences at full size in every top-level test. The MSHR runs were timed on a heavily loaded machine. For the
+longer sequences at full size in every top-level test. For the
 writeback buffer, abc pdr did not converge within two minutes and k-induction to depth 12 did not close without further
 invariants, so it is bounded too. The order table is bounded as well. Its abc pdr run did not converge within 300
 seconds. K-induction to depth 8 closed in about 3 minutes before a_join_owner allowed a join into an entry emptied at
@@ -1258,8 +1254,7 @@ into target 0), a_mshr_push_order (service before the entry is due), a_unique_li
 a_aw_line_order (the buffer's same-line hold removed), a_tokens_conserved, a_quota and a_entries_bound. On the split
 pipeline, a_pipe_push_order fails when the view reports every op due, a_lookup when the lookup joins an entry freed at
 the same edge, and a_partition when the error partition offers ORDER_IDS entries. The earlier faults were not planted
-again on this pipeline. The picker
-bound fails when it is tightened by one. The arbiter's covers reach each progress bound, so none of those bounds
+again on this pipeline. The picker bound fails when it is tightened by one. The arbiter's covers reach each progress bound, so none of those bounds
 holds when tightened by one.
 
 Signals

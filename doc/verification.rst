@@ -14,7 +14,9 @@ Coverage
 sources, and it fails when the sources changed in between or a run left no data. The unit benches do not add to the
 figures. Line points are Verilator's statement blocks and case items, and branch points are both arms of every ``if`` and
 ``?:``. A unit passes with at least 90% of its line points and 90% of its branch points reached, and the total is held
-to the same target. Each exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason.
+to the same target. Each exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. It names an RTL line, a
+cover point, or the rule that excludes every line of the ```ifndef SYNTHESIS`` blocks, which hold checker code that
+only feeds assertions.
 
 =============== ====================================================================
 Unit            Files
@@ -31,9 +33,11 @@ shared          ``cht_ram_1rw``, ``cht_ram_1r1w``, ``cht_fifo``, functions of ``
 The cover points of the test plan are ``cover property`` statements in the bind modules of ``dv/coverage``, bound to
 ``cht_llc`` and ``cht_salt_mgr`` so that the RTL stays unchanged. They cover the five corner cases of the requirements,
 one situation for each design review case, each re-key phase meeting each op kind at the decision, every queue and
-buffer full, every error response and a reset in each salt manager state. A point that no build hits fails the target.
-The report is ``build/coverage/report.txt``, the points never reached are listed in ``build/coverage/missed.txt``,
-and ``build/coverage/html`` holds the annotated sources.
+buffer full, every error response and a reset in each salt manager state. A point that no build hits fails the target,
+and so does a count of points in the merged data that differs from the ``cover property`` statements declared. The
+report ``build/coverage/report.txt`` gives each unit's figures and every cover point with its hits. The RTL points
+never reached are listed in ``build/coverage/missed.txt``, and ``build/coverage/html`` holds the annotated sources.
+The target also fails when ``genhtml`` cannot write the pages.
 
 Directed tests
 ~~~~~~~~~~~~~~
@@ -132,7 +136,7 @@ Test                            Stimulus                                 Checks
                                 and invalid ways, missing on lines whose the other is outside the mask, no invalid
                                 other candidates hold no own line        way or foreign line taken, nothing
                                                                          installed with both outside the mask
-``cap_back_to_back_fills``       eight misses of a domain with a cap of   the domain never owning more lines than
+``cap_back_to_back_fills``      eight misses of a domain with a cap of   the domain never owning more lines than
                                 one or two lines, answered by memory in  its cap, in ``OCCUPANCY`` and in the
                                 the same few cycles                      arrays
 ``fill_error_merged``           a fill failing with SLVERR or DECERR on  no line installed by the failed fill, a
@@ -164,34 +168,9 @@ Test                            Stimulus                                 Checks
 Figures
 ~~~~~~~
 
-The figures below come from ``make coverage`` after ``make test`` on this revision, over every top-level test at
-the five builds with the harness built with coverage. The MSHR file counts the points of each of its entries, so a
-branch counts as reached only in the entries that took it.
-
-=============== ==================== ====================
-Unit            Lines                Branches
-=============== ==================== ====================
-upstream port   134/134 (100%)       257/258 (99.6%)
-tag pipeline    90/90 (100%)         102/102 (100%)
-MSHR            826/826 (100%)       2425/2526 (96.0%)
-data path       62/62 (100%)         88/88 (100%)
-salt manager    26/27 (96.3%)        42/42 (100%)
-registers       39/41 (95.1%)        32/32 (100%)
-shared          51/51 (100%)         152/154 (98.7%)
-total           1228/1231 (99.8%)    3098/3202 (96.8%)
-=============== ==================== ====================
-
-On the RTL before this revision, without the ``cover_*`` tests, the MSHR file reached 86.4% of its branches and the
-total 89.0%.
-
-Without the ``cover_*`` tests 13 of the 79 cover points were never hit: ``c_full_b_queue``, ``c_full_fill_buffer``,
-a reset in the five salt manager states other than IDLE and WALK, a REPLAY decision in DRAW, STEP, HOLD and DRAIN, and
-two points on the DR-3 and PM-2 situations that have since been replaced (see below). With them every point is hit or
-excluded. The line points still missed are the default arms of
-three complete case statements in the registers and the salt manager. The MSHR branches still missed are mostly two events in most
-entries: an entry still in PROBE when a walk ends, which needs a miss decided in the last cycles of the walk, and a
-writeback announced for the line of a live entry, which needs the walk to write back an old line while a miss of that
-line waits to probe the old salts.
+The figures of ``make coverage`` are given with the measured results in the README, and ``build/coverage/report.txt``
+holds the figures of each unit. The MSHR file counts the points of each of its entries, so a branch counts as reached
+only in the entries that took it.
 
 Seven points are excluded, each pairing a re-key phase with an op that the phase cannot decide.
 
@@ -276,10 +255,12 @@ Times
 ~~~~~
 
 Times are given in CPU seconds, because the development machine is shared and its wall-clock times follow the load of
-other jobs. The first column is the ``.ci/run`` of revision 0b7d69f, in a clean clone with an empty ``HOME`` on the
-8-core development machine with 8 job slots. It took 2,571 s and 15,832 s of CPU time, with every step passing. The
-second column was measured on the same machine in a clean clone of this revision with ``JOBS=2`` (two job slots, not
-pinned with ``taskset``), at a load average of 16 to 27 from other jobs. ``make formal`` and ``make mutants`` ran side
+other jobs. They were measured on the RTL and tests of revision 0b7d69f, before the registered admission grant, the
+FILL give-way and the MSHR area cut, and have not been measured again since. The first column is the ``.ci/run`` of
+revision 0b7d69f, in a clean clone with an empty ``HOME`` on the 8-core development machine with 8 job slots. It took
+2,571 s and 15,832 s of CPU time, with every step passing. The second column was measured on the same machine in a
+clean clone of revision 4600689, which adds the changes below to the same RTL and tests, with ``JOBS=2`` (two job
+slots, not pinned with ``taskset``), at a load average of 16 to 27 from other jobs. ``make formal`` and ``make mutants`` ran side
 by side on one pool of two slots with an empty compiler cache. ``make lint`` and ``make elab`` come from a ``.ci/run``
 with ``JOBS=2`` that was stopped during the harness builds, because the full run would not have finished on the loaded
 machine in the time available. ``make test`` and ``make coverage`` were not run again in full after the changes.
@@ -379,63 +360,44 @@ R beat with it. It also checks the ID, response and last flag of every B and R b
 address and ``WLAST`` of every downstream burst. The memory model answers reads in order after six cycles. Each run ends
 by printing what it compared.
 
-The last run was made on the netlist of this revision's 256 KiB build from ``make synth``, before ``cht_mshr`` was
-split into two files, on a machine shared with other jobs.
+The result of ``make gls`` is given with the measured results in the README.
 
-========= ====== ===============================================================================================
-Run       Result Details
-========= ====== ===============================================================================================
-xcheck    pass   2,909 cycles, 168 R beats and 107 B responses compared, every control output known in the 2,907
-                 cycles after reset, initialization ended at cycle 66 (401 s)
-smoke     pass   2,889 cycles, 157 R beats and 113 B responses compared, no error (410 s)
-========= ====== ===============================================================================================
-
-On the netlist of the previous revision the X check failed. Unknown values reached the registered decision and the
-MSHR entry states at cycle 2 from the decide-stage registers of the tag pipeline and the payload registers of the MSHR
-file, which are not reset, and some MSHR entry states stayed unknown through reset because synthesis had re-encoded
-them one-hot and merged the reset into their next-state logic. The MSHR file now masks its
-input payloads with their valid bits, resets the fields its status reads, and keeps its state registers in their
-binary encoding.
+On the netlist of an earlier revision the X check failed. Unknown values reached the registered decision and the MSHR
+entry states at cycle 2 from the decide-stage registers of the tag pipeline and the payload registers of the MSHR file,
+which are not reset, and some MSHR entry states stayed unknown through reset because synthesis had re-encoded them
+one-hot and merged the reset into their next-state logic. The MSHR file now masks its input payloads with their valid
+bits, resets the fields its status reads, and keeps its state registers in their binary encoding.
 
 MSHR file split
 ---------------
 
-``rtl/cht_mshr.sv`` was split into ``cht_mshr`` and ``cht_mshr_offer`` (the AR, FILL and REPLAY offers) after the
-synthesis and gate-level runs above. ``formal/cht_mshr_split.tcl`` checks the split with Yosys against the unsplit
-file of commit 89fce47 at the default build: both designs are flattened with their assertions removed and their RAMs
-mapped to flops, the nets that moved under ``u_offer`` are matched by name, and ``equiv_make`` followed by
-``equiv_simple -seq 2`` proved all 43,594 equivalence cells (699 s). This shows that from equal states every output
-and every matched net stays equal. It is a one-time check and is not part of ``make formal``.
+``rtl/cht_mshr.sv`` was split into ``cht_mshr`` and ``cht_mshr_offer`` (the AR, FILL and REPLAY offers).
+``formal/cht_mshr_split.tcl`` checks the split with Yosys against the unsplit file of commit 89fce47 at the default
+build: both designs are flattened with their assertions removed and their RAMs mapped to flops, the nets that moved
+under ``u_offer`` are matched by name, and ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 1`` and
+``equiv_status -assert`` proved all 43,594 equivalence cells (699 s). This shows that from equal states every output and
+every matched net stays equal. It is a one-time check and is not part of ``make formal``.
+
+The target service was then moved from ``cht_mshr`` into ``cht_mshr_serve``. ``formal/cht_mshr_serve_split.tcl``
+checks that move in the same way against ``rtl/cht_mshr.sv`` of the commit before 6ed4633, with 8 MSHRs and 2 domains
+to keep the run short. Run with this revision's RTL, whose MSHR files are those of 6ed4633, it proved all 13,178
+equivalence cells (168 s). It is also a one-time check.
 
 Unit checks
 -----------
 
-``make unit-check UNIT=name`` (``syn/unit_check.sh``) synthesizes one unit of the 256 KiB build with the layout's own configuration and times the
-netlist against ``syn/pnr/unit.sdc`` after buffering, before placement. It prints the unit's cells, worst setup and
-hold slack and the worst slack of every failing group of endpoints, and it fails above 40,000 cells. It takes ten to
-fifteen minutes a unit and is the check to run before a layout is started. Negative slack is printed but does not fail
-it, because wires are not known before placement.
+``make unit-check UNIT=name`` (``syn/unit_check.sh``) synthesizes one unit of the 256 KiB build with the layout's own
+configuration and times the netlist against ``syn/pnr/unit.sdc`` after buffering, before placement. It prints the unit's
+cells, worst setup and hold slack and the worst slack of every failing group of endpoints, and it fails above 40,000
+cells. It takes ten to fifteen minutes a unit and is the check to run before a layout is started. Negative slack is
+printed but does not fail it, because wires are not known before placement.
 
 Layout
 ------
 
 ``make pnr`` lays out the units of the 256 KiB build with the flow and the port budgets described in
 :doc:`microarchitecture` (Layout). ``syn/pnr/check_layout.py`` writes one line per unit to
-``build/pnr/UNIT/check.txt`` and ``syn/run_pnr.sh`` collects them in ``build/pnr/summary.txt``. Every layout below was
-run with ``NUM_CORES=2`` on a shared machine, so its time is longer than that of a machine of its own.
-
-============== ======== ============= ============= ===== ======== ======= =========== ======
-Unit           Revision WC setup/hold BC setup/hold DRC   Unrouted Minutes Peak memory Result
-============== ======== ============= ============= ===== ======== ======= =========== ======
-cht_apb_regs   3cc99c7  +54.6/+19.5   +256.2/+21.5  0     0        60      2.8 GB      pass
-cht_salt_mgr   3cc99c7  +220.0/+10.2  +320.9/+23.6  0     0        67      1.9 GB      pass
-cht_data_path  3cc99c7  none          none          none  none     95      1.9 GB      fail
-============== ======== ============= ============= ===== ======== ======= =========== ======
-
-Slacks are in picoseconds. The sources of ``cht_apb_regs`` and ``cht_salt_mgr`` are the same on this revision.
-``cht_data_path`` stopped in clock tree synthesis, where hold repair reached its buffer limit after 17,734 buffers:
-the clock reached the 56 macros about a nanosecond after the time the chip inputs are constrained against, so the
-inputs that write the fill buffer macros had -942 ps of hold slack, and the worst setup slack was -922 ps at
-``o_wb_set_line``. Its sources have changed since (the parked write). The layouts of ``cht_tag_pipe`` (revision
-d9bb2c3) and ``cht_mshr`` (45b4aff), whose sources are the present ones, had not finished when this revision was
-recorded, and ``cht_up_port`` was not laid out.
+``build/pnr/UNIT/check.txt`` and ``syn/run_pnr.sh`` collects them in ``build/pnr/summary.txt``. A unit fails when its
+flow stops, runs past ``CHT_PNR_TIMEOUT`` (8 hours by default), or leaves a report or section that the check cannot
+read. The results of each unit, with the revision it was laid out from, are given with the measured results in the
+README.
