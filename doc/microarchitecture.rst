@@ -610,6 +610,16 @@ answered with an error serves every target with SLVERR and frees the entry witho
 requests a FILL carrying its dirty bit (a write merged or a dirty line moved in by PROBE_OLD). The FILL reserves no
 response space.
 
+Every offer port that the tag arbiter reads is driven by a flip-flop or a RAM, so no path into the arbiter's grants
+starts in the logic of the file. The FILL valid is formed a cycle ahead from the entries' next stale and claim flags,
+once for the picked entry and once for the offered one, and the grant only selects between the two. The FILL op's
+domain, dirty bit and ``retried`` flag are registered at the pick, because an entry that asks for its FILL and is not
+claimed keeps them. A replay offer registers the probe flag and the direction at the pick, and the head RAM holds the
+rest of the op. The row of an entry allocated during a walk is therefore written with its domain alone, as a probe is
+offered. The service pick's bookings (``o_r_booked``, ``o_b_booked``, ``o_dq_rsv``) are registers of their own as
+well. Assertions check in every simulation and proof that the registered valids and fields equal those formed from the
+offered entry (``a_fill_valid_formed``, ``a_fill_fields``, ``a_replay_row``, ``a_replay_probe``, ``a_booked_formed``).
+
 WAIT chains
 ~~~~~~~~~~~
 

@@ -109,6 +109,7 @@ module cht_mshr
   logic           [     MSHRS-1:0] replay_request;
   logic           [     MSHRS-1:0] is_probe;
   logic           [     MSHRS-1:0] head_error;
+  logic           [     MSHRS-1:0] head_is_write;
   logic           [     MSHRS-1:0] serve_request;
   logic           [     MSHRS-1:0] due;
   logic           [     MSHRS-1:0] held;
@@ -146,6 +147,7 @@ module cht_mshr
   logic                            check_grant;
   line_addr_t                      match_line;
   logic           [     MSHRS-1:0] stale;
+  logic           [     MSHRS-1:0] stale_nxt;
   logic           [     MSHRS-1:0] check;
   logic           [     MSHRS-1:0] dec_on_entry;
   logic           [     MSHRS-1:0] dec_on_source;
@@ -175,6 +177,8 @@ module cht_mshr
   logic                            claim_nxt;
   logic                            wb_coming;
   logic           [     MSHRS-1:0] claim_r;
+  logic           [     MSHRS-1:0] claim_set;
+  logic                            head_probe;
 
   // line CAM of the compare stage, registered for the decide stage
   mshr_idx_t                       free_first;
@@ -310,6 +314,7 @@ module cht_mshr
         .o_tail           (tail[e]),
         .o_hazard         (hazard[e]),
         .o_stale          (stale[e]),
+        .o_stale_nxt      (stale_nxt[e]),
         .o_line           (line[e]),
         .o_owner          (owner[e]),
         .o_dirty          (dirty[e]),
@@ -319,6 +324,7 @@ module cht_mshr
         .o_replay_request (replay_request[e]),
         .o_is_probe       (is_probe[e]),
         .o_head_error     (head_error[e]),
+        .o_head_is_write  (head_is_write[e]),
         .o_serve_request  (serve_request[e]),
         .o_due            (due[e]),
         .o_held           (held[e]),
@@ -468,7 +474,7 @@ module cht_mshr
       cam_free_first_r  <= free_first;
       cam_free_second_r <= free_second;
       same_line_r       <= same_line;
-      claim_r           <= line_hit & {MSHRS{claim_nxt}};
+      claim_r           <= claim_set;
       ahead_valid_r     <= decision.valid;
       ahead_op_r        <= decision.op;
       ahead_kind_r      <= decision.kind;
@@ -553,6 +559,7 @@ module cht_mshr
 
   // an entry the decide stage may merge into neither fills nor closes this cycle
   assign claim_nxt = i_compare_valid && ((compare_op.op == OP_NEW) || (compare_op.op == OP_REPLAY));
+  assign claim_set = line_hit & {MSHRS{claim_nxt}};
   assign claim = claim_r;
 
   // writeback lines against the line of an entry allocated at this edge, else against the line
@@ -607,6 +614,9 @@ module cht_mshr
         (i_decide_pre.victim_dirty || i_decide_pre.line_dirty))) &&
       ((i_decide_pre.op == OP_FILL) || (i_decide_pre.op == OP_WALK));
 
+  // an entry allocated during a walk is a probe until the walk ends
+  assign head_probe = dec_kind[DEC_MISS_ALLOC] && i_walking;
+
   // downstream reads, fill and replay offers
   cht_mshr_offer u_offer (
       .i_clk            (i_clk),
@@ -615,16 +625,20 @@ module cht_mshr
       .i_head_entry     (decision.entry),
       .i_head_line      (decision.req.line),
       .i_head_target    (incoming),
+      .i_head_probe     (head_probe),
       .i_ar_request     (ar_request),
       .i_fill_request   (fill_request),
       .i_replay_request (replay_request),
       .i_claim          (claim),
+      .i_claim_nxt      (claim_set),
       .i_is_probe       (is_probe),
+      .i_head_is_write  (head_is_write),
       .i_owner          (owner),
       .i_dirty          (dirty),
       .i_retried        (retried),
       .i_hazard         (hazard),
       .i_stale          (stale),
+      .i_stale_nxt      (stale_nxt),
       .o_check_valid    (check_valid),
       .o_check_entry    (check_entry),
       .o_check_line     (check_line),

@@ -82,6 +82,9 @@ module cht_mshr_serve
   logic                            b_space;
   logic                            r_booked;
   logic                            b_booked;
+  logic                            r_booked_r;
+  logic                            b_booked_r;
+  logic           [           1:0] dq_rsv_r;
   logic                            r_call_r;
   logic                            b_call_r;
   logic                            dq_space;
@@ -120,8 +123,21 @@ module cht_mshr_serve
     end
   end
 
-  assign r_booked = serve_pick_valid && !serve_write_r;
-  assign b_booked = serve_pick_valid && serve_write_r;
+  // bookings of the pick register, registered apart so that the arbiter reads them from flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_booked_r <= 1'b0;
+      b_booked_r <= 1'b0;
+      dq_rsv_r   <= '0;
+    end else begin
+      r_booked_r <= pick_valid && !next_write[pick_index];
+      b_booked_r <= pick_valid && next_write[pick_index];
+      dq_rsv_r   <= 2'(pick_valid) + 2'(serve_valid);
+    end
+  end
+
+  assign r_booked = r_booked_r;
+  assign b_booked = b_booked_r;
   assign r_space = (R_FREE_BITS + 1)'(i_r_free) >= (R_FREE_BITS + 1)'(i_tag_rsv_r) +
       (R_FREE_BITS + 1)'(r_booked) + (R_FREE_BITS + 1)'(!r_call_r) + (R_FREE_BITS + 1)'(1);
   assign b_space = (B_FREE_BITS + 1)'(i_b_free) >= (B_FREE_BITS + 1)'(i_tag_rsv_b) +
@@ -138,7 +154,7 @@ module cht_mshr_serve
       (DQ_FREE_BITS + 1)'(mcmd_valid_r);
   assign dq_space = (DQ_FREE_BITS + 1)'(i_dq_free) > dq_booked;
 
-  assign o_dq_rsv = 2'(serve_pick_valid) + 2'(mcmd_valid_r);
+  assign o_dq_rsv = dq_rsv_r;
 
   // the entry in service is left out
   always_comb begin
@@ -294,6 +310,11 @@ module cht_mshr_serve
   end
 
 `ifndef SYNTHESIS
+  a_booked_formed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (r_booked == (serve_pick_valid && !serve_write_r)) &&
+      (b_booked == (serve_pick_valid && serve_write_r)) &&
+      (o_dq_rsv == 2'(serve_pick_valid) + 2'(mcmd_valid_r)));
   a_dq_booked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (DQ_FREE_BITS + 1)'(i_dq_free) >= dq_booked);
