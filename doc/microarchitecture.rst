@@ -611,14 +611,17 @@ requests a FILL carrying its dirty bit (a write merged or a dirty line moved in 
 response space.
 
 Every offer port that the tag arbiter reads is driven by a flip-flop or a RAM, so no path into the arbiter's grants
-starts in the logic of the file. The FILL valid is formed a cycle ahead from the entries' next stale and claim flags,
-once for the picked entry and once for the offered one, and the grant only selects between the two. The FILL op's
-domain, dirty bit and ``retried`` flag are registered at the pick, because an entry that asks for its FILL and is not
-claimed keeps them. A replay offer registers the probe flag and the direction at the pick, and the head RAM holds the
-rest of the op. The row of an entry allocated during a walk is therefore written with its domain alone, as a probe is
-offered. The service pick's bookings (``o_r_booked``, ``o_b_booked``, ``o_dq_rsv``) are registers of their own as
-well. Assertions check in every simulation and proof that the registered valids and fields equal those formed from the
-offered entry (``a_fill_valid_formed``, ``a_fill_fields``, ``a_replay_row``, ``a_replay_probe``, ``a_booked_formed``).
+starts in the logic of the file. The FILL valid is formed a cycle ahead, once for the picked entry and once for the
+offered one, and the grant only selects between the two. Each is formed from the entry's stale flag, the writeback
+allocation and announcement of the cycle, the line check of the cycle (taken last, as its grant arrives late) and the
+claim register's next value, which are the terms of the entry's own next stale and claim flags. The FILL op's domain,
+dirty bit and ``retried`` flag are registered at the pick, because an entry that asks for its FILL and is not claimed
+keeps them. A replay offer registers the probe flag at the pick, and the direction from the entry's next ticket, which
+for a WAIT entry is its target 0. The head RAM holds the rest of the op, so the row of an entry allocated during a walk
+is written with its domain alone, as a probe is offered. The service pick's bookings (``o_r_booked``, ``o_b_booked``,
+``o_dq_rsv``) are registers of their own as well. Assertions compare the registered valids and fields with those formed
+from the offered entry in every simulation and proof (``a_fill_valid_formed``, ``a_fill_fields``, ``a_replay_row``,
+``a_replay_probe``, ``a_booked_formed``).
 
 WAIT chains
 ~~~~~~~~~~~

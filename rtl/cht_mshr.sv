@@ -109,7 +109,7 @@ module cht_mshr
   logic           [     MSHRS-1:0] replay_request;
   logic           [     MSHRS-1:0] is_probe;
   logic           [     MSHRS-1:0] head_error;
-  logic           [     MSHRS-1:0] head_is_write;
+  logic           [     MSHRS-1:0] next_write;
   logic           [     MSHRS-1:0] serve_request;
   logic           [     MSHRS-1:0] due;
   logic           [     MSHRS-1:0] held;
@@ -147,7 +147,6 @@ module cht_mshr
   logic                            check_grant;
   line_addr_t                      match_line;
   logic           [     MSHRS-1:0] stale;
-  logic           [     MSHRS-1:0] stale_nxt;
   logic           [     MSHRS-1:0] check;
   logic           [     MSHRS-1:0] dec_on_entry;
   logic           [     MSHRS-1:0] dec_on_source;
@@ -314,7 +313,6 @@ module cht_mshr
         .o_tail           (tail[e]),
         .o_hazard         (hazard[e]),
         .o_stale          (stale[e]),
-        .o_stale_nxt      (stale_nxt[e]),
         .o_line           (line[e]),
         .o_owner          (owner[e]),
         .o_dirty          (dirty[e]),
@@ -324,7 +322,6 @@ module cht_mshr
         .o_replay_request (replay_request[e]),
         .o_is_probe       (is_probe[e]),
         .o_head_error     (head_error[e]),
-        .o_head_is_write  (head_is_write[e]),
         .o_serve_request  (serve_request[e]),
         .o_due            (due[e]),
         .o_held           (held[e]),
@@ -617,6 +614,13 @@ module cht_mshr
   // an entry allocated during a walk is a probe until the walk ends
   assign head_probe = dec_kind[DEC_MISS_ALLOC] && i_walking;
 
+  // a waiting entry is never served, so its next ticket is its head target's
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      next_write[e] = next_ticket[e].is_write;
+    end
+  end
+
   // downstream reads, fill and replay offers
   cht_mshr_offer u_offer (
       .i_clk            (i_clk),
@@ -632,13 +636,14 @@ module cht_mshr
       .i_claim          (claim),
       .i_claim_nxt      (claim_set),
       .i_is_probe       (is_probe),
-      .i_head_is_write  (head_is_write),
+      .i_next_write     (next_write),
       .i_owner          (owner),
       .i_dirty          (dirty),
       .i_retried        (retried),
       .i_hazard         (hazard),
       .i_stale          (stale),
-      .i_stale_nxt      (stale_nxt),
+      .i_wb_set_valid   (i_wb_set_valid),
+      .i_wb_coming      (wb_coming),
       .o_check_valid    (check_valid),
       .o_check_entry    (check_entry),
       .o_check_line     (check_line),

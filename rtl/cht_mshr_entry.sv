@@ -73,7 +73,6 @@ module cht_mshr_entry
     output logic        o_tail,
     output logic        o_hazard,
     output logic        o_stale,
-    output logic        o_stale_nxt,
     output line_addr_t  o_line,
     output owner_t      o_owner,
     output logic        o_dirty,
@@ -85,7 +84,6 @@ module cht_mshr_entry
     output logic           o_replay_request,
     output logic           o_is_probe,
     output logic           o_head_error,
-    output logic           o_head_is_write,
     output logic           o_serve_request,
     output logic           o_due,
     output logic           o_held,
@@ -152,7 +150,6 @@ module cht_mshr_entry
   logic                            due_nxt;
   logic                            head_error_r;
   owner_t                          head_domain_r;
-  logic                            head_is_write_r;
   target_ticket_t                  next_ticket_r;
   target_ticket_t                  next_ticket_nxt;
   logic                            ticket_take;
@@ -477,8 +474,7 @@ module cht_mshr_entry
 
   always_ff @(posedge i_clk) begin
     if (i_write && (i_write_index == '0)) begin
-      head_domain_r   <= i_incoming.domain;
-      head_is_write_r <= i_incoming.is_write;
+      head_domain_r <= i_incoming.domain;
     end
   end
 
@@ -493,7 +489,6 @@ module cht_mshr_entry
   assign o_tail = tail_r;
   assign o_hazard = |hazard_r;
   assign o_stale = stale_r;
-  assign o_stale_nxt = stale_nxt;
   assign o_line = line_r;
   assign o_owner = owner_r;
   assign o_dirty = dirty_r;
@@ -510,7 +505,6 @@ module cht_mshr_entry
   assign o_release_request = state_r == ST_RELEASE;
 
   assign o_head_error = head_error_r;
-  assign o_head_is_write = head_is_write_r;
 
   // next target in arrival order
   assign o_serve_request = ((state_r == ST_READY) && (served_r < count_r)) || (state_r == ST_HELD);

@@ -18,7 +18,7 @@ module cht_mshr_offer
     input logic       [MSHRS-1:0] i_claim,
     input logic       [MSHRS-1:0] i_claim_nxt,
     input logic       [MSHRS-1:0] i_is_probe,
-    input logic       [MSHRS-1:0] i_head_is_write,
+    input logic       [MSHRS-1:0] i_next_write,
     input owner_t     [MSHRS-1:0] i_owner,
     input logic       [MSHRS-1:0] i_dirty,
     input logic       [MSHRS-1:0] i_retried,
@@ -28,7 +28,8 @@ module cht_mshr_offer
     input line_addr_t [MSHRS-1:0] i_line,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [MSHRS-1:0] i_stale,
-    input logic       [MSHRS-1:0] i_stale_nxt,
+    input logic                   i_wb_set_valid,
+    input logic                   i_wb_coming,
 
     // line check of a stale entry's offer against the writeback lines
     output logic       o_check_valid,
@@ -89,6 +90,9 @@ module cht_mshr_offer
   logic                     fill_offer_valid_r;
   mshr_idx_t                fill_offer_r;
   logic                     fill_keep;
+  logic                     fill_stale_base;
+  logic                     fill_pick_stale;
+  logic                     fill_offer_stale;
   logic                     fill_pick_clear;
   logic                     fill_offer_clear;
   logic                     fill_valid_r;
@@ -207,8 +211,15 @@ module cht_mshr_offer
 
   assign fill_read = fill_load ? fill_pick : fill_offer_r;
   assign fill_keep = fill_ready[fill_offer_r] && !fill_drop;
-  assign fill_pick_clear = !i_stale_nxt[fill_pick] && !i_claim_nxt[fill_pick];
-  assign fill_offer_clear = !i_stale_nxt[fill_offer_r] && !i_claim_nxt[fill_offer_r];
+
+  // next stale flag of an entry that asks, with the check's grant last
+  assign fill_stale_base = i_wb_set_valid || i_wb_coming;
+  assign fill_pick_stale = (i_check_grant && (o_check_entry == fill_pick)) ? i_wb_coming :
+      (i_stale[fill_pick] || fill_stale_base);
+  assign fill_offer_stale = (i_check_grant && (o_check_entry == fill_offer_r)) ? i_wb_coming :
+      (i_stale[fill_offer_r] || fill_stale_base);
+  assign fill_pick_clear = !fill_pick_stale && !i_claim_nxt[fill_pick];
+  assign fill_offer_clear = !fill_offer_stale && !i_claim_nxt[fill_offer_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -304,7 +315,7 @@ module cht_mshr_offer
       offer_valid_r <= replay_pick_valid;
       offer_entry_r <= replay_pick;
       offer_probe_r <= i_is_probe[replay_pick];
-      offer_write_r <= i_head_is_write[replay_pick] && !i_is_probe[replay_pick];
+      offer_write_r <= i_next_write[replay_pick] && !i_is_probe[replay_pick];
     end else begin
       offer_valid_r <= replay_ready[offer_entry_r];
     end
@@ -439,12 +450,8 @@ module cht_mshr_offer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fill_valid |-> (fill_domain_r == i_owner[fill_offer_r]) &&
       (fill_dirty_r == i_dirty[fill_offer_r]) && (fill_retried_r == i_retried[fill_offer_r]));
-  a_next_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (i_stale == $past(
-      i_stale_nxt
-  )) && (i_claim == $past(
-      i_claim_nxt
-  )));
+  a_next_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> i_claim == $past(i_claim_nxt));
   a_fill_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fill_valid |-> fill_line == i_line[fill_offer_r]);
