@@ -380,8 +380,10 @@ every matched net stays equal. It is a one-time check and is not part of ``make 
 
 The target service was then moved from ``cht_mshr`` into ``cht_mshr_serve``. ``formal/cht_mshr_serve_split.tcl``
 checks that move in the same way against ``rtl/cht_mshr.sv`` of the commit before 6ed4633, with 8 MSHRs and 2 domains
-to keep the run short. Run with this revision's RTL, whose MSHR files are those of 6ed4633, it proved all 13,178
-equivalence cells (168 s). It is also a one-time check.
+to keep the run short. Run with the MSHR files of 6ed4633, it proved all 13,178 equivalence cells (168 s). It is also
+a one-time check. The offers were later driven from flops, which gave the offer module inputs that the older file does
+not connect, so the check no longer applies to this revision's files and the offer change rests on the MSHR file's
+assertions and proofs.
 
 Unit checks
 -----------
