@@ -47,6 +47,11 @@ export MACRO_PLACE_HALO = 6 6
 # Clock tree synthesis places dummy loads without regard to macros, and one that
 # lands on a macro at the die edge cannot be legalized, so none are inserted.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+ifeq ($(CHT_UNIT),cht_data_path)
+# Clustered data path macros 84 um apart share one leaf buffer on a long net, and buffers kept off
+# the macros take long detours, so the macros are not clustered and buffers may sit over them.
+export CTS_ARGS += -no_obstruction_aware -macro_clustering_max_diameter 10
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # per-corner slack and unrouted nets for the checker
