@@ -183,7 +183,7 @@ TR-6 in a probe of the built revision under ``perf_miss`` and TR-7 in ``dom_wrr_
      - data corruption or hang
      - A FILL held in place at compare behind a same-row FILL leaves the op behind it reading the banks before the first FILL's write lands, with no bypass at that distance, so a read misses the just-filled line. Retrying instead, with no bound, can starve a FILL behind a hit stream to one of its candidate rows.
      - A FILL is never held. One whose candidate rows the op at the decide stage may write is decided FILL_RETRY, returns its writeback entry and command slot, keeps the choice LFSR, and is offered again with a flag. A flagged FILL issues only into a slot behind an empty one, so its second pass allocates.
-     - ``tr2_fill_behind_each_candidate``, ``tr2_fill_behind_walk``, ``tr2_fill_behind_fill``, ``tr2_fill_row_read_behind``, ``tr2_fill_hit_stream``, ``fill_same_set_back_to_back``, ``unit/tag`` (back-to-back FILLs to one row, FILL behind a hit stream), pipeline model (retry properties and the held-in-place variants)
+     - ``tr2_fill_behind_each_candidate``, ``tr2_fill_behind_walk``, ``tr2_fill_behind_probe``, ``tr2_fill_behind_fill``, ``tr2_fill_row_read_behind``, ``tr2_fill_hit_stream``, ``fill_same_set_back_to_back``, ``unit/tag`` (back-to-back FILLs to one row, FILL behind a hit stream), pipeline model (retry properties and the held-in-place variants)
    * - TR-3
      - requirement missed (read-hit latency)
      - With admission a cycle longer, a lone hit that starts in the upper half of its line (ARLEN 0 with ARADDR[5] set, or a WRAP from the upper half) misses the direct path from the collection register, which took only lower-half starts, and leaves at cycle 10.
@@ -211,14 +211,14 @@ TR-6 in a probe of the built revision under ``perf_miss`` and TR-7 in ``dom_wrr_
      - ``dom_wrr_weights`` at the default, small and r1 builds, ``cht_up_order`` proof (partition offers, cover ``c_reuse_at_push``), ``unit/up``
 
 The ``tr2_fill_behind_*`` tests see a retry from outside the tag pipeline. In an idle block each test measures the
-cycles from a write hit's issue, which the issue probe reports, to the change of its state row in the backdoor, and
-from a line's fill data to the write of its tag row. This gives the slot in which a FILL's first pass issues. A FILL
-that allocates in that slot was not retried, and a retried one allocates several cycles later. A row write of a WALK
-is seen as old-epoch ways of the row becoming invalid. Each test fails when a FILL allocates in the slot right
-behind an op that wrote one of its candidate rows, when a FILL is retried with no such op one slot ahead of its
-first pass, and when no FILL of the run was retried. During a walk and with two fills in flight the first pass can
-come a cycle or two after the idle timing, so those tests accept the op ahead from one slot before to two slots
-after the predicted pass.
+cycles from a write hit's issue, which the issue probe reports, to the change of its state row in the backdoor, and from
+a line's fill data to the write of its tag row. This gives the slot in which a FILL's first pass issues. A FILL that
+allocates in that slot was not retried, and a retried one allocates several cycles later. A row write of a WALK or a
+PROBE_OLD hit is seen as old-epoch ways of the row becoming invalid. Each test fails when a FILL allocates in the slot
+right behind an op that wrote one of its candidate rows, when a FILL is retried with no such op one slot ahead of its
+first pass, and when no FILL of the run was retried. During a walk and with two fills in flight the first pass can come
+a cycle or two after the idle timing, so the walk, probe and FILL tests accept the op ahead from one slot before to two
+slots after the predicted pass.
 
 =================================== ==================================================================================
 Test                                Stimulus
@@ -229,6 +229,9 @@ Test                                Stimulus
 ``tr2_fill_behind_walk``            24 rows of dirty old-epoch lines, and a miss sent as the walk reaches each row,
                                     to a line that has the row as a candidate row, with its memory latency swept
                                     over twelve cycles
+``tr2_fill_behind_probe``           during a walk, a miss and a read of an old-epoch line cached in one of the missed
+                                    line's candidate rows, with the read aimed at the slots around the FILL's first
+                                    pass, so that its PROBE_OLD hit clears a way in that row
 ``tr2_fill_behind_fill``            two misses to lines that share their candidate rows in as many banks as the
                                     salts allow, or in none, with memory latencies zero to three cycles apart
 =================================== ==================================================================================

@@ -809,3 +809,229 @@ CHT_TEST(tr2_fill_behind_fill) {
     return b.finish();
   });
 }
+
+// during a walk, a read of an old-epoch line whose PROBE_OLD hit clears its way in a row that is a candidate row
+// of a missed line, with the read swept around that line's FILL
+CHT_TEST(tr2_fill_behind_probe) {
+  return verdict("tr2_fill_behind_probe", [&](std::string& note) {
+    Bench b(ctx, retry_watchdog());
+    Harness& h = b.h;
+    assert_mode(h);
+    auto rq = requesters(h, 3, 8);
+    Requester& misser = *rq[0];
+    Requester& prober = *rq[1];
+    Requester& reader = *rq[2];
+    Responses responses(h, rq);
+    ReadTimes reads(h);
+    InstallWatch install(b);
+    b.start();
+    std::set<uint64_t> used;
+    std::vector<Placed> warm = warm_banks(b, reader, used);
+    uint64_t requests = responses.seen;
+    if (h.errors()) return b.finish();
+    const Geometry& g = b.m.geometry();
+    const int latency = 30;
+    h.dram.knobs.read_lat_min = h.dram.knobs.read_lat_max = latency;
+    h.dram.knobs.write_lat_min = h.dram.knobs.write_lat_max = 6;
+    h.on_issue([&](const IssueEvent&, const Txn*) {});
+    std::map<uint64_t, Txn> done;
+    auto keep = [&](const Txn& t) { done[t.serial] = t; };
+    auto finished = [&](uint64_t serial) { return done.count(serial) != 0; };
+
+    // the row delay from a write hit, and the idle FILL's issue after its fill data
+    int row_delay = -1, fill_issue = -1, ar_to_data = -1;
+    const Placed p = warm[0];
+    uint64_t dirty = 0;
+    bool on = true;
+    h.add_hook([&] {
+      if (on && !dirty && h.backdoor.ways(p.bank, p.set)[size_t(p.way)].dirty) dirty = h.cycle();
+    });
+    {
+      const uint64_t wr = reader.issue_write(p.line << 6, uint8_t(reader.id_lo()), reader.domain(), {b.random_beat()},
+                                             {partial_strobe(h)}, 0, 5, BURST_INCR, false, keep);
+      h.run_until([&] { return finished(wr) && dirty; }, 500);
+      on = false;
+      requests++;
+      if (!finished(wr) || !done[wr].admitted || !dirty) {
+        h.fail("calibration: write hit not issued, answered or marked dirty");
+        return b.finish();
+      }
+      row_delay = int(dirty - done[wr].admit_cycle);
+      const uint64_t line = line_in_row(b, b.m.salts().current(), 0, 0, used);
+      install.start(line);
+      const uint64_t s = misser.read_line(line, uint8_t(misser.id_lo()), misser.domain(), keep);
+      h.run_until([&] { return finished(s) && install.seen; }, 2000);
+      requests++;
+      if (!install.seen || !reads.done.count(line)) {
+        h.fail("calibration: miss not filled");
+        return b.finish();
+      }
+      fill_issue = int(install.seen) - row_delay - int(reads.done[line]);
+      ar_to_data = int(reads.done[line] - reads.ar[line]);
+      h.drain(2000, 10);
+    }
+
+    // clean lines to probe, cached under the old salts
+    const int rounds = std::max(48, scaled(ctx, 96));
+    std::vector<uint64_t> old_lines;
+    for (int k = 0; k < rounds + 32; k++) {
+      uint64_t line;
+      do line = h.rand_range(1, (uint64_t{1} << 42) - 1);
+      while (!used.insert(line).second);
+      old_lines.push_back(line);
+      prober.read_line(line, uint8_t(prober.id_lo() + k % 4), prober.domain());
+      requests++;
+    }
+    if (!h.drain(100000, 10)) return b.finish();
+    b.m.scan_arrays(true);
+
+    Rekey rk(b);
+    rk.scan_every = 0;
+    if (!rk.start() || !rk.wait_walking()) {
+      h.fail("the re-key walk did not start");
+      return b.finish();
+    }
+    const SaltSet& salts = b.m.salts().current();
+    const unsigned old_epoch = b.m.salts().epoch() ^ 1u;
+    RowPasses passes(b);
+
+    // cycles from a probed read's call to its PROBE_OLD, from the way it clears
+    auto probe_delay = [&](uint64_t line, uint64_t called, int bank, int set) -> int {
+      for (uint64_t c : passes.falls[{bank, set}])
+        if (c > called) return int(c - called) - row_delay;
+      (void)line;
+      return -1;
+    };
+    int probe_lead = -1;
+    size_t next_old = 0;
+    auto take_old = [&](Placed& o) {
+      while (next_old < old_lines.size()) {
+        o.line = old_lines[next_old++];
+        if (b.m.locate(o.line, o.bank, o.set, o.way) &&
+            unsigned(h.backdoor.ways(o.bank, o.set)[size_t(o.way)].epoch) == old_epoch)
+          return true;
+      }
+      return false;
+    };
+    for (int k = 0; k < 2; k++) {
+      Placed o{0, 0, 0, 0};
+      if (!take_old(o)) break;
+      passes.watch(o.bank, o.set);
+      const uint64_t called = h.cycle();
+      const uint64_t s = prober.read_line(o.line, uint8_t(prober.id_lo() + 8), prober.domain(), keep);
+      requests++;
+      h.run_until([&] { return finished(s); }, 2000);
+      const int d = probe_delay(o.line, called, o.bank, o.set);
+      if (d > 0 && (probe_lead < 0 || d < probe_lead)) probe_lead = d;
+      passes.forget(o.bank, o.set);
+      h.drain(2000, 10);
+    }
+    if (probe_lead < 0) {
+      h.fail("calibration: no PROBE_OLD hit seen clearing its way");
+      return b.finish();
+    }
+
+    int round = 0, exercised = 0, retried_rounds = 0, plain_rounds = 0, missed_probes = 0, worst = 0;
+    std::vector<int> by_bank(size_t(h.cfg.r), 0);
+    for (; round < rounds; round++) {
+      if (!(h.apb_rd(reg::STATUS) & 4)) break;
+      Placed o{0, 0, 0, 0};
+      if (!take_old(o)) break;
+
+      // the missed line has the probed line's old row as its candidate row in that bank
+      const uint64_t line = line_in_row(b, salts, o.bank, uint32_t(o.set), used);
+      const auto sets = candidate_sets(line, salts, g);
+      for (int bank = 0; bank < h.cfg.r; bank++) passes.watch(bank, int(sets[size_t(bank)]));
+      install.start(line);
+      const uint64_t miss = misser.read_line(line, uint8_t(misser.id_lo() + 4 + round % 4), misser.domain(), keep);
+      requests++;
+      if (!h.run_until([&] { return reads.ar.count(line) != 0; }, 1000)) {
+        h.fail(fmt("round %d: no memory read of line %011llx", round, (unsigned long long)line));
+        return b.finish();
+      }
+      const int delta = round % 7 - 3;
+      const uint64_t aim = reads.ar[line] + uint64_t(ar_to_data + fill_issue - 1 + delta);
+      if (h.cycle() + uint64_t(probe_lead) > aim) {
+        h.fail(fmt("round %d: memory latency %d too short to aim the probe", round, latency));
+        return b.finish();
+      }
+      h.tick(int(aim - uint64_t(probe_lead) - h.cycle()));
+      const uint64_t probe = prober.read_line(o.line, uint8_t(prober.id_lo() + 8 + round % 4), prober.domain(), keep);
+      requests++;
+      h.run_until([&] { return finished(miss) && finished(probe) && install.seen; }, 3000);
+      if (!finished(miss) || !finished(probe) || !install.seen || !reads.done.count(line)) {
+        h.fail(fmt("round %d: miss of line %011llx or read of line %011llx not answered, or the miss not installed",
+                   round, (unsigned long long)line, (unsigned long long)o.line));
+        return b.finish();
+      }
+      const int64_t first = int64_t(reads.done[line]) + fill_issue;
+      const int64_t alloc = int64_t(install.seen) - row_delay;
+      const int64_t gap = alloc - first;
+      worst = std::max(worst, int(gap));
+      int ib, is, iw;
+      b.m.locate(line, ib, is, iw);
+
+      // ops that cleared a way in a candidate row, by their issue cycle
+      std::vector<int64_t> clears;
+      std::string near;
+      for (int bank = 0; bank < h.cfg.r; bank++) {
+        const std::pair<int, int> cand{bank, int(sets[size_t(bank)])};
+        for (uint64_t c : passes.falls[cand]) {
+          if (cand == std::make_pair(ib, is) && c == install.seen) continue;
+          clears.push_back(int64_t(c) - row_delay);
+          if (std::llabs(int64_t(c) - row_delay - first) <= 12)
+            near += fmt(" %lld(b%d)", (long long)(int64_t(c) - row_delay - first), bank);
+        }
+      }
+      if (passes.falls[{o.bank, o.set}].empty()) missed_probes++;
+      const std::string what =
+          fmt("round %d: FILL of line %011llx allocated %lld cycles after its first pass, ways of its candidate rows "
+              "cleared by ops issued at%s, the read of old line %011llx in bank %d set %d called %d cycles ahead",
+              round, (unsigned long long)line, (long long)gap, near.empty() ? " none near" : near.c_str(),
+              (unsigned long long)o.line, o.bank, o.set, delta);
+      h.note(what);
+      const bool retried = gap >= RETRY_GAP;
+      bool ahead = false;
+      for (int64_t c : clears) {
+        if (c == alloc - 1) h.fail(what + ": allocated right behind an op that cleared a way in its row");
+        if (c >= first - 1 && c <= first + 2) ahead = true;
+      }
+      if (gap < 0 || (gap > 2 && !retried)) h.fail(what + ": neither the first pass nor a retried one");
+      if (gap > RETRY_BOUND) h.fail(fmt("%s: later than the bound of %d", what.c_str(), RETRY_BOUND));
+      if (retried && !ahead) h.fail(what + ": retried with no write to its rows one slot ahead");
+      if (retried && ahead) {
+        exercised++;
+        by_bank[size_t(o.bank)]++;
+      }
+      (retried ? retried_rounds : plain_rounds)++;
+
+      // the moved line and the filled line read back
+      reader.read_line(o.line, uint8_t(reader.id_lo() + 4), reader.domain());
+      misser.read_line(line, uint8_t(misser.id_lo() + 8), misser.domain());
+      requests += 2;
+      if (!h.drain(5000, 10)) return b.finish();
+      int ob, os, ow;
+      if (!b.m.locate(line, ib, is, iw)) h.fail(what + ": line not cached after its FILL");
+      if (!b.m.locate(o.line, ob, os, ow)) h.fail(what + ": the probed line not cached after it moved");
+      for (int bank = 0; bank < h.cfg.r; bank++) passes.forget(bank, int(sets[size_t(bank)]));
+      if (h.errors()) return b.finish();
+    }
+    rk.wait_done(4'000'000);
+    rk.check_after();
+    h.drain();
+    if (responses.seen != requests)
+      h.fail(fmt("%llu responses for %llu requests", (unsigned long long)responses.seen, (unsigned long long)requests));
+    if (round < rounds / 2) h.fail(fmt("only %d of %d rounds ran before the walk ended", round, rounds));
+    if (!exercised) h.fail("case not exercised: no FILL retried behind a PROBE_OLD that cleared a way in its row");
+    std::string banks;
+    for (int n : by_bank) banks += fmt(" %d", n);
+    printf("tr2_fill_behind_probe rounds=%d retried_behind_probe=%d by_bank=%s retried=%d first_pass=%d "
+           "probes_not_seen=%d worst_gap=%d row_delay=%d fill_issue=%d probe_lead=%d\n",
+           round, exercised, banks.c_str(), retried_rounds, plain_rounds, missed_probes, worst, row_delay, fill_issue,
+           probe_lead);
+    note = fmt("%d FILLs with a read of an old line swept around them, %d retried behind the PROBE_OLD that moved it, "
+               "%d allocated in their first pass, worst %d cycles past the first pass, %llu reads checked",
+               round, exercised, plain_rounds, worst, (unsigned long long)b.m.reads_checked());
+    return b.finish();
+  });
+}
