@@ -88,8 +88,7 @@ for erroneous requests with 2 entries (``cht_up_queue``). A write enters its que
 when its last data beat has arrived.
 
 A queue keeps in flops only the fields that the guard, the order table updates and admission read every cycle. The rest
-of the request is written at the handshake into a ``cht_ram_1r1w`` per direction, one row per queue entry, and the head's
-copy is held in a register per queue.
+of the request is written at the handshake into a ``cht_ram_1r1w`` per direction, one row per queue entry.
 
 =================================== =======================================================================
 Field                               Held in
@@ -97,14 +96,12 @@ Field                               Held in
 valid, ID                           flops per entry (same-ID guard, slot hand-over at admission)
 order slot, join flag               flops per entry (slot hand-over, entries freed)
 write data slot, data complete      flops per entry of the write queues (data complete at the head)
-line, first half, AxLEN, domain     a RAM row per entry, and the head register of each queue
+line, first half, AxLEN, domain     a RAM row per entry
 =================================== =======================================================================
 
-A domain queue holds legal requests only, so its head register keeps the low AxLEN bit and no domain. A push into an
-empty queue, or into a queue whose only entry leaves in that cycle, loads the head register directly. A
-pop that leaves a second entry reads that entry's row, and in the next cycle the head is taken from the RAM output and
-loaded into the register. Only one queue pops a cycle, so each RAM has one read and one write a cycle, and the read never
-addresses the row written in the same cycle.
+Admission reads the winner's row in the cycle it loads the offer register (see Admission), and the RAM output holds
+it while the offer waits. A row is written at least a cycle before its entry can win, and only one queue pops a cycle,
+so each RAM has one read and one write a cycle, and the read never addresses the row written in the same cycle.
 
 Order table
 ~~~~~~~~~~~
@@ -171,8 +168,8 @@ new holder's count starts at its borrowed count, plus one when it is also the on
 cleared. The grant at a turn change prefers eligible participants that are not spent. A participant with both a read
 and a write eligible alternates between them.
 
-The winner goes into an offer register, which drives ``o_new_valid`` and ``o_new_req``, so the tag arbiter sees the
-request from flops. Admission fills the register when it is empty and when the arbiter takes the request it holds, and
+The winner goes into an offer register and the output of its ingress RAM, which drive ``o_new_valid`` and
+``o_new_req``, so the tag arbiter sees the request from flops and RAM outputs. Admission fills the register when it is empty and when the arbiter takes the request it holds, and
 otherwise leaves its own state unchanged. The arbiter's grant thus only enables registers (the offer, the queue pop,
 the order tables and admission's counts and turn), and no path runs from it into admission's choice. An offer that
 waits for the arbiter holds back every admission behind it, as the request at the head of a port that admits at issue
@@ -184,6 +181,8 @@ Register                        Contents
 =============================== ===================================================================================
 ``offer_valid_r``               a request waits for the arbiter
 ``offer_req_r``                 the request, with ``full_line`` looked up for the winner from the write data buffer
+ingress RAM output              line, first half, AxLEN and domain, read from the winner's row and selected by the
+                                offer's direction
 =============================== ===================================================================================
 
 The offer register is loaded from a request selected by a one-hot grant. To keep that path short, admission registers
@@ -194,9 +193,7 @@ and used counts, and meet the heads' readiness only at the end of the choice. Ea
 formed from registers for each case (kept, paying a weight, starting a turn) with and without a grant, and the choice
 only selects one. The decision's push reaches the choice through the order table late in the cycle, so no arithmetic
 follows the choice. The grant is searched in four masks at once (not spent and after
-the turn, not spent, after the turn, any), and the first non-empty one supplies it. Admission also reports whether the
-winner's head is the RAM output of a refill in this cycle, formed from the same four masks as the grant, and that flag
-replaces the whole data selection with the RAM output in a single multiplexer at the end.
+the turn, not spent, after the turn, any), and the first non-empty one supplies it.
 
 The borrowed count keeps the split by weight when a domain is often held back by response space only. Without it, every
 slot that a writing domain cannot take while the B queue is used up would go to the domains after it at no cost to their

@@ -49,8 +49,6 @@ module cht_up_admit_formal
       .o_part          (part),
       .o_is_write      (is_write),
       .i_issue         (i_issue),
-      .i_rd_refill     ('0),
-      .i_wr_refill     ('0),
       .i_dec           (i_dec),
       .i_release_valid (i_release_valid),
       .i_release_error (i_release_error),

@@ -26,12 +26,6 @@ module cht_up_admit
     output logic [    PARTS-1:0] o_pick_write,
     input  logic                 i_issue,
 
-    // heads taken from a RAM output in this cycle, and whether the winner is one of them
-    input  logic [PARTS-1:0] i_rd_refill,
-    input  logic [PARTS-1:0] i_wr_refill,
-    output logic             o_grant_rd_ram,
-    output logic             o_grant_wr_ram,
-
     // returns
     // only the op, kind and request fields are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -96,8 +90,6 @@ module cht_up_admit
   logic                                    below_weight;
 
   logic                                    grant_turn;
-  logic [      PARTS-1:0]                  rd_mark;
-  logic [      PARTS-1:0]                  wr_mark;
 
   logic                                    ret_valid;
   logic                                    ret_token;
@@ -254,16 +246,6 @@ module cht_up_admit
       (pools[0] != '0) ? pool_first[0] : (pools[1] != '0) ? pool_first[1] :
       (pools[2] != '0) ? pool_first[2] : pool_first[3];
 
-  // The port needs to know whether the winner's head is a RAM output. Each pool's answer is
-  // formed beside its first participant, so the answer is ready with the grant and not after it.
-  assign rd_mark = i_rd_refill & ~pick_write;
-  assign wr_mark = i_wr_refill & pick_write;
-  assign o_grant_rd_ram = grant_turn ? rd_mark[turn_r] :
-      (pools[0] != '0) ? |(pool_first[0] & rd_mark) : (pools[1] != '0) ? |(pool_first[1] & rd_mark) :
-      (pools[2] != '0) ? |(pool_first[2] & rd_mark) : |(pool_first[3] & rd_mark);
-  assign o_grant_wr_ram = grant_turn ? wr_mark[turn_r] :
-      (pools[0] != '0) ? |(pool_first[0] & wr_mark) : (pools[1] != '0) ? |(pool_first[1] & wr_mark) :
-      (pools[2] != '0) ? |(pool_first[2] & wr_mark) : |(pool_first[3] & wr_mark);
   assign o_pick_write = pick_write;
   assign holder = keep ? turn_r : next_turn;
 
@@ -456,9 +438,6 @@ module cht_up_admit
   a_entry_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     entry_ok_r == ((QUOTA_BITS + 1)'(total_r) + (QUOTA_BITS + 1)'(issued_r) < (QUOTA_BITS + 1)'(MSHRS)));
-  a_grant_ram :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> {o_grant_rd_ram, o_grant_wr_ram} == {|(o_grant & rd_mark), |(o_grant & wr_mark)});
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_grant == (PARTS'(1) << o_part));
   a_borrowed_select :

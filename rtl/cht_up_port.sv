@@ -150,10 +150,7 @@ module cht_up_port
   logic          [         PARTS-1:0]                    rd_pop;
   axi_id_t       [         PARTS-1:0]                    rd_head_id;
   order_slot_t   [         PARTS-1:0]                    rd_head_slot;
-  ingress_data_t [         PARTS-1:0]                    rd_head_data;
-  logic          [         PARTS-1:0]                    rd_refill;
-  logic          [         PARTS-1:0]                    rd_ram_read;
-  logic          [         PARTS-1:0][   ENTRY_BITS-1:0] rd_ram_index;
+  logic          [         PARTS-1:0][   ENTRY_BITS-1:0] rd_head;
   logic          [         PARTS-1:0][   ENTRY_BITS-1:0] rd_tail;
   ingress_data_t                                         rd_ram_data;
   logic          [         PARTS-1:0]                    rd_join;
@@ -167,10 +164,7 @@ module cht_up_port
   axi_id_t       [         PARTS-1:0]                    wr_head_id;
   order_slot_t   [         PARTS-1:0]                    wr_head_slot;
   wdb_idx_t      [         PARTS-1:0]                    wr_head_wdb_slot;
-  ingress_data_t [         PARTS-1:0]                    wr_head_data;
-  logic          [         PARTS-1:0]                    wr_refill;
-  logic          [         PARTS-1:0]                    wr_ram_read;
-  logic          [         PARTS-1:0][   ENTRY_BITS-1:0] wr_ram_index;
+  logic          [         PARTS-1:0][   ENTRY_BITS-1:0] wr_head;
   logic          [         PARTS-1:0][   ENTRY_BITS-1:0] wr_tail;
   ingress_data_t                                         wr_ram_data;
   logic          [         PARTS-1:0]                    wr_join;
@@ -201,15 +195,10 @@ module cht_up_port
   logic          [         PARTS-1:0]                    win_grant;
   logic          [         PARTS-1:0]                    pick_write;
   req_t          [         PARTS-1:0]                    part_req;
-  ingress_data_t [         PARTS-1:0]                    part_data;
   req_t                                                  win_req;
   req_t                                                  take_req;
-  ingress_data_t                                         head_data;
-  ingress_data_t                                         win_data;
   logic          [         PARTS-1:0]                    part_alloc;
   logic                                                  win_alloc;
-  logic                                                  win_rd_ram;
-  logic                                                  win_wr_ram;
 
   logic                                                  admit_valid_r;
   logic          [         PARTS-1:0]                    rd_popped_r;
@@ -222,7 +211,11 @@ module cht_up_port
   logic                                                  pipe_done;
 
   logic                                                  offer_valid_r;
+  // the request fields of the ingress RAMs are read from their outputs
+  /* verilator lint_off UNUSEDSIGNAL */
   req_t                                                  offer_req_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ingress_data_t                                         offer_data;
 
   assign port_open = i_rst_n && i_init_done;
 
@@ -345,7 +338,7 @@ module cht_up_port
     logic     [   DEPTH-1:0] rd_valid;
     axi_id_t  [   DEPTH-1:0] rd_id;
     logic     [PTR_BITS-1:0] rd_tail_ptr;
-    logic     [PTR_BITS-1:0] rd_index;
+    logic     [PTR_BITS-1:0] rd_head_ptr;
     // a read carries no write data slot
     /* verilator lint_off UNUSEDSIGNAL */
     wdb_idx_t                rd_wdb_slot;
@@ -353,12 +346,11 @@ module cht_up_port
     logic     [   DEPTH-1:0] wr_valid;
     axi_id_t  [   DEPTH-1:0] wr_id;
     logic     [PTR_BITS-1:0] wr_tail_ptr;
-    logic     [PTR_BITS-1:0] wr_index;
+    logic     [PTR_BITS-1:0] wr_head_ptr;
 
     cht_up_queue #(
-        .DEPTH (DEPTH),
-        .WRITE (1'b0),
-        .ERRORS(p == DOMAINS)
+        .DEPTH(DEPTH),
+        .WRITE(1'b0)
     ) u_rd_queue (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -366,12 +358,12 @@ module cht_up_port
         .i_id           (i_s_arid),
         .i_order_slot   (ar_slot),
         .i_wdb_slot     ('0),
-        .i_data         (ar_data),
         .i_join         (ar_join),
         .o_full         (rd_full[p]),
         .o_tail         (rd_tail_ptr),
         .i_pop          (rd_pop[p]),
         .o_empty        (rd_empty[p]),
+        .o_head         (rd_head_ptr),
         .o_head_id      (rd_head_id[p]),
         .o_head_slot    (rd_head_slot[p]),
         .o_head_wdb_slot(rd_wdb_slot),
@@ -381,11 +373,6 @@ module cht_up_port
         .i_push_match   (DEPTH'(ar_match[p])),
         .i_done_valid   (1'b0),
         .i_done_slot    ('0),
-        .o_head_data    (rd_head_data[p]),
-        .o_head_refill  (rd_refill[p]),
-        .o_ram_read     (rd_ram_read[p]),
-        .o_ram_index    (rd_index),
-        .i_ram_data     (rd_ram_data),
         .o_valid        (rd_valid),
         .o_id           (rd_id),
         .i_admit_valid  (rd_admit_here[p]),
@@ -395,9 +382,8 @@ module cht_up_port
     );
 
     cht_up_queue #(
-        .DEPTH (DEPTH),
-        .WRITE (1'b1),
-        .ERRORS(p == DOMAINS)
+        .DEPTH(DEPTH),
+        .WRITE(1'b1)
     ) u_wr_queue (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -405,12 +391,12 @@ module cht_up_port
         .i_id           (i_s_awid),
         .i_order_slot   (aw_slot),
         .i_wdb_slot     (aw_wdb_slot),
-        .i_data         (aw_data),
         .i_join         (aw_join),
         .o_full         (wr_full[p]),
         .o_tail         (wr_tail_ptr),
         .i_pop          (wr_pop[p]),
         .o_empty        (wr_empty[p]),
+        .o_head         (wr_head_ptr),
         .o_head_id      (wr_head_id[p]),
         .o_head_slot    (wr_head_slot[p]),
         .o_head_wdb_slot(wr_head_wdb_slot[p]),
@@ -420,11 +406,6 @@ module cht_up_port
         .i_push_match   (DEPTH'(aw_match[p])),
         .i_done_valid   (w_done_valid),
         .i_done_slot    (w_done_slot),
-        .o_head_data    (wr_head_data[p]),
-        .o_head_refill  (wr_refill[p]),
-        .o_ram_read     (wr_ram_read[p]),
-        .o_ram_index    (wr_index),
-        .i_ram_data     (wr_ram_data),
         .o_valid        (wr_valid),
         .o_id           (wr_id),
         .i_admit_valid  (wr_admit_here[p]),
@@ -438,9 +419,9 @@ module cht_up_port
     assign wr_queued[p] = INGRESS_DEPTH'(wr_valid);
     assign wr_queued_id[p] = (INGRESS_DEPTH * ID_BITS)'(wr_id);
     assign rd_tail[p] = ENTRY_BITS'(rd_tail_ptr);
-    assign rd_ram_index[p] = ENTRY_BITS'(rd_index);
+    assign rd_head[p] = ENTRY_BITS'(rd_head_ptr);
     assign wr_tail[p] = ENTRY_BITS'(wr_tail_ptr);
-    assign wr_ram_index[p] = ENTRY_BITS'(wr_index);
+    assign wr_head[p] = ENTRY_BITS'(wr_head_ptr);
 
     // order slot of each head, the queue takes the slot of an admission in flight a cycle late
     assign rd_admit_here[p] = rd_popped_r[p];
@@ -464,15 +445,15 @@ module cht_up_port
     assign wr_pop[p] = take && win_grant[p] && pick_write[p];
   end
 
-  // Queued request data, one row per entry. A push writes its row, and a pop that leaves
-  // a second entry reads that entry's row into its queue head.
+  // Queued request data, one row per entry. A push writes its row, and admission reads the
+  // winner's row into the RAM output, which holds it as the offer's data while the offer waits.
   cht_ram_1r1w #(
       .DEPTH(ROWS),
       .WIDTH($bits(ingress_data_t))
   ) u_rd_ram (
       .i_clk  (i_clk),
-      .i_re   (|rd_ram_read),
-      .i_raddr({win_part, rd_ram_index[win_part]}),
+      .i_re   (take && !win_write),
+      .i_raddr({win_part, rd_head[win_part]}),
       .o_rdata(rd_ram_data),
       .i_we   (ar_accept),
       .i_waddr({ar_part, rd_tail[ar_part]}),
@@ -484,8 +465,8 @@ module cht_up_port
       .WIDTH($bits(ingress_data_t))
   ) u_wr_ram (
       .i_clk  (i_clk),
-      .i_re   (|wr_ram_read),
-      .i_raddr({win_part, wr_ram_index[win_part]}),
+      .i_re   (take && win_write),
+      .i_raddr({win_part, wr_head[win_part]}),
       .o_rdata(wr_ram_data),
       .i_we   (aw_accept),
       .i_waddr({aw_part, wr_tail[aw_part]}),
@@ -556,10 +537,6 @@ module cht_up_port
       .o_grant         (win_grant),
       .o_pick_write    (pick_write),
       .i_issue         (take),
-      .i_rd_refill     (rd_refill),
-      .i_wr_refill     (wr_refill),
-      .o_grant_rd_ram  (win_rd_ram),
-      .o_grant_wr_ram  (win_wr_ram),
       .i_dec           (i_dec),
       .i_release_valid (i_release_valid),
       .i_release_error (i_release_error),
@@ -567,9 +544,8 @@ module cht_up_port
   );
 
   // Request of each participant in the direction it would take, selected by the one-hot grant.
-  // A head that is being loaded from the RAM in this cycle gives its data from the RAM output,
-  // which is selected once rather than per queue. A legal request's domain is that of its queue,
-  // and the error queue gives it from the data.
+  // The offer takes the line, first half, AxLEN and domain from the RAM output instead. A legal
+  // request's domain is that of its queue, which its row holds as well.
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
       part_req[p]          = '0;
@@ -580,12 +556,10 @@ module cht_up_port
         part_req[p].id         = wr_head_id[p];
         part_req[p].wdb_slot   = wr_head_wdb_slot[p];
         part_req[p].order_slot = wr_slot[p];
-        part_data[p]           = wr_head_data[p];
         part_alloc[p]          = !(wr_after[p] || wr_join[p]);
       end else begin
         part_req[p].id         = rd_head_id[p];
         part_req[p].order_slot = rd_slot[p];
-        part_data[p]           = rd_head_data[p];
         part_alloc[p]          = !(rd_after[p] || rd_join[p]);
       end
     end
@@ -593,33 +567,16 @@ module cht_up_port
 
   always_comb begin
     win_req   = '0;
-    head_data = '0;
     win_alloc = 1'b0;
     for (int p = 0; p < PARTS; p++) begin
       win_req   = win_req | ({$bits(req_t) {win_grant[p]}} & part_req[p]);
-      head_data = head_data | ({$bits(ingress_data_t) {win_grant[p]}} & part_data[p]);
       win_alloc = win_alloc | (win_grant[p] && part_alloc[p]);
     end
   end
 
-  // A refilling head's register is stale, and the RAM output replaces the whole selection then.
   always_comb begin
-    if (win_rd_ram) begin
-      win_data = rd_ram_data;
-    end else if (win_wr_ram) begin
-      win_data = wr_ram_data;
-    end else begin
-      win_data = head_data;
-    end
-  end
-
-  always_comb begin
-    take_req            = win_req;
-    take_req.full_line  = win_req.is_write && !win_req.is_error && slot_full[win_req.wdb_slot];
-    take_req.line       = win_data.line;
-    take_req.first_half = win_data.first_half;
-    take_req.len        = win_data.len;
-    take_req.domain     = win_req.domain | win_data.domain;
+    take_req           = win_req;
+    take_req.full_line = win_req.is_write && !win_req.is_error && slot_full[win_req.wdb_slot];
   end
 
   // Offer register. Admission fills it when it is empty or when the arbiter takes the request it
@@ -640,8 +597,18 @@ module cht_up_port
     end
   end
 
+  // offer data from the RAM of its direction
+  assign offer_data = offer_req_r.is_write ? wr_ram_data : rd_ram_data;
+
+  always_comb begin
+    o_new_req            = offer_req_r;
+    o_new_req.line       = offer_data.line;
+    o_new_req.first_half = offer_data.first_half;
+    o_new_req.len        = offer_data.len;
+    o_new_req.domain     = offer_data.domain;
+  end
+
   assign o_new_valid = offer_valid_r;
-  assign o_new_req   = offer_req_r;
 
   // Admission seen by the order tables a cycle late. The queue it popped is kept one-hot, so that
   // the heads' order checks decode no participant.
@@ -702,6 +669,24 @@ module cht_up_port
     offer_seen_r <= o_new_req;
   end
 
+  // every queued row in flops, to check the offer's data against
+  ingress_data_t [ROWS-1:0] rd_rows_r;
+  ingress_data_t [ROWS-1:0] wr_rows_r;
+  ingress_data_t            offer_seen_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (ar_accept) begin
+      rd_rows_r[{ar_part, rd_tail[ar_part]}] <= ar_data;
+    end
+    if (aw_accept) begin
+      wr_rows_r[{aw_part, wr_tail[aw_part]}] <= aw_data;
+    end
+    if (take) begin
+      offer_seen_data_r <= win_write ? wr_rows_r[{win_part, wr_head[win_part]}] :
+          rd_rows_r[{win_part, rd_head[win_part]}];
+    end
+  end
+
   a_closed_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_s_awready && !o_s_wready && !o_s_arready);
   a_closed_in_init :
@@ -740,9 +725,15 @@ module cht_up_port
         !wr_empty[p] |-> wr_head_done[p] == slot_done[wr_head_wdb_slot[p]]);
     end
   end
-  a_legal_domain :
+  a_legal_rd_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_accept && !ar_error |-> i_s_arlen <= 8'd1);
+  a_legal_wr_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_accept && !aw_error |-> i_s_awlen <= 8'd1);
+  a_offer_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_new_valid |-> offer_data == offer_seen_data_r);
+  a_offer_domain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    win_valid && !win_req.is_error |-> (win_data.domain == '0) || (win_data.domain == win_req.domain));
+    o_new_valid && !o_new_req.is_error |-> o_new_req.domain == offer_req_r.domain);
   a_win_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     win_valid |-> 32'(take_req.order_slot) < ORDER_SLOTS);

@@ -3,23 +3,22 @@ module cht_up_queue
 #(
     parameter int unsigned DEPTH = INGRESS_DEPTH,
     parameter bit WRITE = 1'b0,
-    parameter bit ERRORS = 1'b0,
     localparam int unsigned PTR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // push and pop, a joining request carries the slot of its id
-    input  logic                         i_push,
-    input  axi_id_t                      i_id,
-    input  order_slot_t                  i_order_slot,
-    input  wdb_idx_t                     i_wdb_slot,
-    input  ingress_data_t                i_data,
-    input  logic                         i_join,
-    output logic                         o_full,
-    output logic          [PTR_BITS-1:0] o_tail,
-    input  logic                         i_pop,
-    output logic                         o_empty,
+    input  logic                       i_push,
+    input  axi_id_t                    i_id,
+    input  order_slot_t                i_order_slot,
+    input  wdb_idx_t                   i_wdb_slot,
+    input  logic                       i_join,
+    output logic                       o_full,
+    output logic        [PTR_BITS-1:0] o_tail,
+    input  logic                       i_pop,
+    output logic                       o_empty,
+    output logic        [PTR_BITS-1:0] o_head,
 
     // head fields examined by admission
     output axi_id_t     o_head_id,
@@ -36,13 +35,6 @@ module cht_up_queue
     input logic     i_done_valid,
     input wdb_idx_t i_done_slot,
 
-    // head data, taken from the RAM output in the cycle after a refill
-    output ingress_data_t                o_head_data,
-    output logic                         o_head_refill,
-    output logic                         o_ram_read,
-    output logic          [PTR_BITS-1:0] o_ram_index,
-    input  ingress_data_t                i_ram_data,
-
     // queued ids for the channel guard
     output logic    [DEPTH-1:0] o_valid,
     output axi_id_t [DEPTH-1:0] o_id,
@@ -56,23 +48,17 @@ module cht_up_queue
     input order_slot_t [1:0] i_free_slot
 );
 
-  axi_id_t       [   DEPTH-1:0] id_r;
-  order_slot_t   [   DEPTH-1:0] slot_r;
-  logic          [   DEPTH-1:0] join_r;
-  logic          [   DEPTH-1:0] valid_r;
-  logic          [PTR_BITS-1:0] head_r;
-  logic          [PTR_BITS-1:0] tail_r;
-  logic          [   DEPTH-1:0] repoint;
-  logic          [   DEPTH-1:0] unjoin;
-
-  ingress_data_t                data_r;
-  logic                         refill_r;
-  logic          [PTR_BITS-1:0] second;
-  logic                         head_load;
-  logic                         refill;
-  logic          [   DEPTH-1:0] pair_r    [DEPTH];
-  logic          [PTR_BITS-1:0] popped;
-  logic          [   DEPTH-1:0] same;
+  axi_id_t     [   DEPTH-1:0] id_r;
+  order_slot_t [   DEPTH-1:0] slot_r;
+  logic        [   DEPTH-1:0] join_r;
+  logic        [   DEPTH-1:0] valid_r;
+  logic        [PTR_BITS-1:0] head_r;
+  logic        [PTR_BITS-1:0] tail_r;
+  logic        [   DEPTH-1:0] repoint;
+  logic        [   DEPTH-1:0] unjoin;
+  logic        [   DEPTH-1:0] pair_r  [DEPTH];
+  logic        [PTR_BITS-1:0] popped;
+  logic        [   DEPTH-1:0] same;
 
   function automatic logic [PTR_BITS-1:0] next_ptr(input logic [PTR_BITS-1:0] ptr);
     return (ptr == PTR_BITS'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -213,53 +199,15 @@ module cht_up_queue
     assign o_head_done     = 1'b0;
   end
 
-  // Only the head's data is held in flops. A pop that leaves a second entry reads it from the
-  // RAM, and the head is the RAM output for one cycle while it is loaded.
-  assign second    = next_ptr(head_r);
-  assign head_load = i_push && (!valid_r[head_r] || (i_pop && !valid_r[second]));
-  assign refill    = i_pop && valid_r[second];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      refill_r <= 1'b0;
-    end else begin
-      refill_r <= refill;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (head_load) begin
-      data_r <= i_data;
-    end else if (refill_r) begin
-      data_r <= i_ram_data;
-    end
-  end
-
-  // A domain queue holds legal requests only, whose AxLEN is 0 or 1 and whose domain is that of
-  // the queue, so its head register keeps the low AxLEN bit and no domain.
-  if (ERRORS) begin : g_error_head
-    assign o_head_data = data_r;
-  end else begin : g_legal_head
-    always_comb begin
-      o_head_data            = '0;
-      o_head_data.line       = data_r.line;
-      o_head_data.first_half = data_r.first_half;
-      o_head_data.len[0]     = data_r.len[0];
-    end
-  end
-
-  assign o_ram_read    = refill;
-  assign o_ram_index   = second;
-  assign o_head_refill = refill_r;
-
-  assign o_head_id     = id_r[head_r];
-  assign o_head_slot   = slot_r[head_r];
-  assign o_head_join   = join_r[head_r];
-  assign o_empty       = !valid_r[head_r];
-  assign o_full        = valid_r[tail_r];
-  assign o_tail        = tail_r;
-  assign o_valid       = valid_r;
-  assign o_id          = id_r;
+  assign o_head_id   = id_r[head_r];
+  assign o_head_slot = slot_r[head_r];
+  assign o_head_join = join_r[head_r];
+  assign o_empty     = !valid_r[head_r];
+  assign o_head      = head_r;
+  assign o_full      = valid_r[tail_r];
+  assign o_tail      = tail_r;
+  assign o_valid     = valid_r;
+  assign o_id        = id_r;
 
 `ifndef SYNTHESIS
   a_no_overflow :
@@ -272,8 +220,6 @@ module cht_up_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_admit_valid |-> !(i_free_valid[0] && (i_free_slot[0] == i_admit_slot)) &&
       !(i_free_valid[1] && (i_free_slot[1] == i_admit_slot)));
-  a_refill_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill_r |-> !o_empty);
 
   // ids of the queued entries against the one pushed
   logic [DEPTH-1:0] push_equal;
@@ -292,22 +238,6 @@ module cht_up_queue
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_admit_valid && valid_r[k] |-> same[k] == (id_r[k] == id_r[popped]));
   end
-
-  // every entry's data in flops, to check the head against
-  ingress_data_t [DEPTH-1:0] shadow_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_push) begin
-      shadow_r[tail_r] <= i_data;
-    end
-  end
-
-  a_legal_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push && !ERRORS |-> i_data.len <= 8'd1);
-
-  a_head_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_empty |-> ((refill_r ? i_ram_data : data_r) == shadow_r[head_r]));
 `endif
 
 endmodule
