@@ -183,7 +183,7 @@ TR-6 in a probe of the built revision under ``perf_miss`` and TR-7 in ``dom_wrr_
      - data corruption or hang
      - A FILL held in place at compare behind a same-row FILL leaves the op behind it reading the banks before the first FILL's write lands, with no bypass at that distance, so a read misses the just-filled line. Retrying instead, with no bound, can starve a FILL behind a hit stream to one of its candidate rows.
      - A FILL is never held. One whose candidate rows the op at the decide stage may write is decided FILL_RETRY, returns its writeback entry and command slot, keeps the choice LFSR, and is offered again with a flag. A flagged FILL issues only into a slot behind an empty one, so its second pass allocates.
-     - ``tr2_fill_behind_each_candidate``, ``tr2_fill_behind_walk``, ``tr2_fill_behind_probe``, ``tr2_fill_behind_fill``, ``tr2_fill_row_read_behind``, ``tr2_fill_hit_stream``, ``fill_same_set_back_to_back``, ``unit/tag`` (back-to-back FILLs to one row, FILL behind a hit stream), pipeline model (retry properties and the held-in-place variants)
+     - ``tr2_fill_behind_each_candidate``, ``tr2_fill_behind_walk``, ``tr2_fill_behind_probe``, ``tr2_fill_behind_fill``, ``tr2_fill_row_read_behind``, ``tr2_fill_hit_stream``, ``fill_same_set_back_to_back``, cover points ``c_tr2_retry_behind_read_hit``, ``c_tr2_retry_behind_write_hit``, ``c_tr2_retry_behind_fill``, ``c_tr2_retry_behind_walk``, ``c_tr2_retry_behind_probe_hit`` and ``c_tr2_retried_fill_allocates``, ``unit/tag`` (back-to-back FILLs to one row, FILL behind a hit stream), pipeline model (retry properties and the held-in-place variants)
    * - TR-3
      - requirement missed (read-hit latency)
      - With admission a cycle longer, a lone hit that starts in the upper half of its line (ARLEN 0 with ARADDR[5] set, or a WRAP from the upper half) misses the direct path from the collection register, which took only lower-half starts, and leaves at cycle 10.

@@ -175,7 +175,8 @@ only in the entries that took it.
 Seven points are excluded, each pairing a re-key phase with an op that the phase cannot decide.
 
 The fixes of DR-3 and PM-2 remove the situations they were found in, so their points cover the condition each fix acts
-on, and the command slot rule has a point of its own.
+on, and the command slot rule has a point of its own. The FILL retry of TR-2 has a point for each kind of op whose row
+write retries a FILL, and one for the pass that follows a retry.
 
 ============================================ ===================================================== ====================================
 Point                                        Condition                                             Hit at the default build by
@@ -192,6 +193,24 @@ Point                                        Condition                          
                                              the cycle after a NEW op issued, while a
                                              read-merge-write is at the queue head, and the NEW op
                                              is decided HIT or HIT_HOLD
+``c_tr2_retry_behind_read_hit``              a FILL is decided FILL_RETRY one cycle after a NEW or ``tr2_fill_behind_each_candidate``,
+                                             REPLAY read that hit was at the decide stage          ``tr2_fill_hit_stream``,
+                                                                                                   ``fill_same_set_back_to_back`` and 5
+                                                                                                   others
+``c_tr2_retry_behind_write_hit``             as above, behind a NEW or REPLAY write that hit       ``tr2_fill_behind_each_candidate``,
+                                                                                                   ``fill_same_set_back_to_back``,
+                                                                                                   ``random_rekey`` and 6 others
+``c_tr2_retry_behind_fill``                  as above, behind a FILL decided FILL                  ``tr2_fill_behind_fill``,
+                                                                                                   ``tr2_fill_row_read_behind``,
+                                                                                                   ``fill_same_set_back_to_back``,
+                                                                                                   ``prprime_*`` and 5 others
+``c_tr2_retry_behind_walk``                  as above, behind a WALK                               ``tr2_fill_behind_walk``,
+                                                                                                   ``random_rekey``
+``c_tr2_retry_behind_probe_hit``             as above, behind a PROBE_OLD decided PROBE_HIT        ``tr2_fill_behind_probe``
+``c_tr2_retried_fill_allocates``             the first FILL decision of an entry after exactly one every ``tr2_fill_behind_*`` test,
+                                             FILL_RETRY of it is FILL                              ``tr2_fill_hit_stream``,
+                                                                                                   ``fill_same_set_back_to_back`` and
+                                                                                                   15 others
 ============================================ ===================================================== ====================================
 
 A NEW op and a target command that arrive in the same cycle still leave one slot, because the arbiter keeps two after
@@ -206,6 +225,11 @@ read-merge-write holds the next at the queue head, and a third domain sends read
 decisions need no command. The start of the writes is swept from 40 cycles before the fill data to 12 cycles after it.
 The reference model checks every response, the cached line is read back after each round, and a round fails when its
 requests are still outstanding 20,000 cycles after the last one was queued.
+
+A retry is counted at the decide stage of the retried pass. Its cause is the op that held the decide stage in the cycle
+before, classed by its early decision and outcome class, so a NEW hit counts even when the MSHR view then makes it
+wait, and a WALK counts because a WALK that clears no way cannot retry a FILL. The point of the second pass follows the
+entry of every FILL_RETRY decision to its next FILL or FILL_BYPASS decision.
 
 Protocol monitor
 ----------------

@@ -166,6 +166,17 @@ module cht_cov_llc
   logic                              mark_decided;
   logic       [      MSHRS-1:0]      fill_held;
 
+  // op at the decide stage that writes its row, as seen by the FILL at compare
+  logic                              decide_lookup_hit;
+  logic                              ahead_read_hit_r;
+  logic                              ahead_write_hit_r;
+  logic                              ahead_fill_r;
+  logic                              ahead_walk_r;
+  logic                              ahead_probe_hit_r;
+  logic                              fill_retry;
+  logic       [      MSHRS-1:0]      retried_r;
+  logic       [      MSHRS-1:0]      retried_again_r;
+
   // the reset of the previous cycle marks the first reset cycle, and starts low because the
   // testbench starts in reset
   /* verilator lint_off PROCASSINIT */
@@ -379,6 +390,40 @@ module cht_cov_llc
     end
   end
 
+  // FILL retries by the op one ahead, and the entries whose FILL was retried
+  assign decide_lookup_hit = i_decide_valid && i_decide_class.lookup_hit
+      && (i_decide_op.op == OP_NEW || i_decide_op.op == OP_REPLAY);
+  assign fill_retry = i_decide_valid && i_decide_op.op == OP_FILL
+      && i_decide_pre.kind == DEC_FILL_RETRY;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_read_hit_r  <= 1'b0;
+      ahead_write_hit_r <= 1'b0;
+      ahead_fill_r      <= 1'b0;
+      ahead_walk_r      <= 1'b0;
+      ahead_probe_hit_r <= 1'b0;
+      retried_r         <= '0;
+      retried_again_r   <= '0;
+    end else begin
+      ahead_read_hit_r <= decide_lookup_hit && !i_decide_op.req.is_write;
+      ahead_write_hit_r <= decide_lookup_hit && i_decide_op.req.is_write;
+      ahead_fill_r <= i_decide_valid && i_decide_op.op == OP_FILL && i_decide_pre.kind == DEC_FILL;
+      ahead_walk_r <= i_decide_valid && i_decide_op.op == OP_WALK;
+      ahead_probe_hit_r <= i_decide_valid && i_decide_op.op == OP_PROBE_OLD
+          && i_decide_pre.kind == DEC_PROBE_HIT;
+
+      if (i_dec.valid && i_dec.kind == DEC_FILL_RETRY) begin
+        retried_r[i_dec.entry]       <= 1'b1;
+        retried_again_r[i_dec.entry] <= retried_r[i_dec.entry];
+      end
+      if (i_dec.valid && (i_dec.kind == DEC_FILL || i_dec.kind == DEC_FILL_BYPASS)) begin
+        retried_r[i_dec.entry]       <= 1'b0;
+        retried_again_r[i_dec.entry] <= 1'b0;
+      end
+    end
+  end
+
   // corner cases
   c_rekey_with_miss_in_flight :
   cover property (@(posedge i_clk) i_rst_n && i_rekey_start && reads_r != '0);
@@ -445,6 +490,19 @@ module cht_cov_llc
   c_tr1_new_hit_and_target_take_last_slots :
   cover property (@(posedge i_clk) i_rst_n && mark_decided && i_decide_op.op == OP_NEW
     && (dec_nxt.kind == DEC_HIT || dec_nxt.kind == DEC_HIT_HOLD));
+  c_tr2_retry_behind_read_hit :
+  cover property (@(posedge i_clk) i_rst_n && fill_retry && ahead_read_hit_r);
+  c_tr2_retry_behind_write_hit :
+  cover property (@(posedge i_clk) i_rst_n && fill_retry && ahead_write_hit_r);
+  c_tr2_retry_behind_fill :
+  cover property (@(posedge i_clk) i_rst_n && fill_retry && ahead_fill_r);
+  c_tr2_retry_behind_walk :
+  cover property (@(posedge i_clk) i_rst_n && fill_retry && ahead_walk_r);
+  c_tr2_retry_behind_probe_hit :
+  cover property (@(posedge i_clk) i_rst_n && fill_retry && ahead_probe_hit_r);
+  c_tr2_retried_fill_allocates :
+  cover property (@(posedge i_clk) i_rst_n && i_dec.valid && i_dec.kind == DEC_FILL
+    && retried_r[i_dec.entry] && !retried_again_r[i_dec.entry]);
 
   // queues and buffers full
   c_full_read_ingress :
