@@ -824,7 +824,7 @@ void Harness::drive_upstream() {
 
 void Harness::complete(std::shared_ptr<Txn> x) {
   up_done_++;
-  if (issue_sampled_ && !x->admitted) {
+  if (issue_sampled_ && !x->tag_issued) {
     auto& q = (x->write ? unissued_wr_ : unissued_rd_)[x->id];
     for (auto it = q.begin(); it != q.end(); ++it)
       if (*it == x) {
@@ -1292,8 +1292,8 @@ void Harness::match_issue(const IssueEvent& e) {
   for (auto it = q.begin(); it != q.end(); ++it) {
     Txn& x = **it;
     if (line_of(x.addr) != e.line || (x.domain & 7) != e.domain) continue;
-    x.admit_cycle = e.cycle;
-    x.admitted = true;
+    x.tag_issue_cycle = e.cycle;
+    x.tag_issued = true;
     matched = &x;
     q.erase(it);
     break;

@@ -29,7 +29,7 @@
 //   protocol   ProtocolMonitor (protocol.h): the channel rules of every port, sampled each cycle.
 //   on_issue   reports every request that issues into the tag pipeline (new_valid, new_req and
 //              new_issue of TOP.cht_llc, read through the same scope table) and matches it to
-//              its upstream transaction, which gets its admit_cycle.
+//              its upstream transaction, which gets its tag_issue_cycle.
 //   on_admission  reports every admission, the cycle a request leaves its queue for the offer
 //              register, from the same three signals a cycle later, and matches it likewise
 //              (admission_cycle).
@@ -103,8 +103,8 @@ struct Txn {
   uint64_t issue_cycle = 0;      // when issue_*() was called
   uint64_t valid_cycle = 0;      // first cycle with ARVALID or AWVALID high for it
   uint64_t accept_cycle = 0;     // AR or AW handshake
-  uint64_t admit_cycle = 0;      // issued into the tag pipeline (only while on_issue is in use)
-  bool admitted = false;
+  uint64_t tag_issue_cycle = 0;  // issued into the tag pipeline (only while on_issue is in use)
+  bool tag_issued = false;
   uint64_t admission_cycle = 0;  // left its queue (only while on_admission is in use)
   bool admission_seen = false;
   uint64_t first_cycle = 0;      // first R beat or B
@@ -113,7 +113,7 @@ struct Txn {
   std::vector<uint8_t> resp;     // RRESP per beat, or BRESP
   std::vector<uint8_t> rlast;    // RLAST per beat
   uint64_t latency() const { return first_cycle - accept_cycle; }
-  uint64_t admission_wait() const { return admit_cycle - valid_cycle; }  // first AxVALID cycle to issue
+  uint64_t tag_issue_wait() const { return tag_issue_cycle - valid_cycle; }  // first AxVALID cycle to issue
   bool legal(const Config& cfg) const;  // the interface's accepted-transaction table
 };
 

@@ -56,9 +56,9 @@ CHT_TEST(harness_probes) {
     admissions.push_back(e);
     if (x && (x->write != e.is_write || x->id != e.id || line_of(x->addr) != e.line))
       h.fail("admission probe matched a transaction of another direction, ID or line");
-    if (x && x->admitted)
+    if (x && x->tag_issued)
       h.fail(fmt("admission probe: a request admitted in cycle %llu had issued in cycle %llu",
-                 (unsigned long long)e.cycle, (unsigned long long)x->admit_cycle));
+                 (unsigned long long)e.cycle, (unsigned long long)x->tag_issue_cycle));
   });
   b.start();
 
@@ -73,11 +73,11 @@ CHT_TEST(harness_probes) {
                "after the handshake",
                (unsigned long long)first.valid_cycle, (unsigned long long)first.accept_cycle,
                (unsigned long long)first.admission_cycle));
-  if (!first.admitted)
+  if (!first.tag_issued)
     h.fail("issue probe: the first read never issued");
-  else if (first.admit_cycle != first.accept_cycle + 2)
+  else if (first.tag_issue_cycle != first.accept_cycle + 2)
     h.fail(fmt("issue probe: read accepted %llu, issued %llu; an idle block issues in the cycle after the admission",
-               (unsigned long long)first.accept_cycle, (unsigned long long)first.admit_cycle));
+               (unsigned long long)first.accept_cycle, (unsigned long long)first.tag_issue_cycle));
   if (events.size() != 1 || events[0].is_write || events[0].is_error || events[0].id != 3 || events[0].domain != 0 ||
       events[0].line != slow)
     h.fail(fmt("issue probe: %zu events for one read, or its fields decoded wrong", events.size()));
@@ -105,8 +105,8 @@ CHT_TEST(harness_probes) {
   if (h.apb_write(reg::dom(1, reg::WAY_MASK), 0)) h.fail("WAY_MASK write refused");
   h.dram.set_write_latency(written, 400);
   Txn wr = blocking_write(h, w, written << 6, 0x12, 1, Bench::beats_of(b.random_line()), strobes_full());
-  if (!wr.admitted) h.fail("issue probe: the write never issued");
-  if (!wr.admission_seen || (wr.admitted && wr.admission_cycle >= wr.admit_cycle))
+  if (!wr.tag_issued) h.fail("issue probe: the write never issued");
+  if (!wr.admission_seen || (wr.tag_issued && wr.admission_cycle >= wr.tag_issue_cycle))
     h.fail("admission probe: the write was not admitted ahead of its issue");
   if (admissions.empty() || !admissions.back().is_write || admissions.back().id != 0x12 ||
       admissions.back().domain != 1 || admissions.back().line != written)

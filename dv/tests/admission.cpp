@@ -296,7 +296,7 @@ CHT_TEST(order_partition_full_reuse) {
     h.add_observer(&mem);
     Requester& r0 = h.add_requester(0, 255, 0, 16);
     Requester& r1 = h.add_requester(0, 255, 1, 16);
-    h.on_issue([](const IssueEvent&, const Txn*) {});
+    h.on_admission([](const AdmissionEvent&, const Txn*) {});
     b.start();
     // domain 0 gets twice its tokens, so that its tokens never hold it back
     const uint32_t share = uint32_t(h.cfg.mshrs / h.cfg.domains);
@@ -335,24 +335,24 @@ CHT_TEST(order_partition_full_reuse) {
       const Txn& s = seen[same];
       const Txn& f = seen[fresh];
       const Txn& o = seen[other];
-      if (!s.admitted || !f.admitted || !o.admitted) {
-        h.fail(fmt("round %d: a request completed without an issue event", k));
+      if (!s.admission_seen || !f.admission_seen || !o.admission_seen) {
+        h.fail(fmt("round %d: a request completed without an admission event", k));
         continue;
       }
       if (calibrated < 0) calibrated = int(first.first_cycle - start);
       if (s.first_cycle <= first.done_cycle) h.fail(fmt("round %d: the same-ID read answered before the miss", k));
-      if (std::llabs(int64_t(s.admit_cycle) - int64_t(first.first_cycle)) <= 3) close++;
+      if (std::llabs(int64_t(s.admission_cycle) - int64_t(first.first_cycle)) <= 3) close++;
       fprintf(stderr, "round %d: same-ID read admitted at %lld against the miss's first beat, fifth ID at %lld\n", k,
-              (long long)(int64_t(s.admit_cycle) - int64_t(first.first_cycle)),
-              (long long)(int64_t(f.admit_cycle) - int64_t(first.first_cycle)));
+              (long long)(int64_t(s.admission_cycle) - int64_t(first.first_cycle)),
+              (long long)(int64_t(f.admission_cycle) - int64_t(first.first_cycle)));
       // the new ID needs an entry, and none is free before memory has answered a miss
       uint64_t first_answer = mem.cycles.size() > answers ? mem.cycles[answers] : UINT64_MAX;
-      if (f.admit_cycle < first_answer)
+      if (f.admission_cycle < first_answer)
         h.fail(fmt("round %d: a fifth ID of domain 0 admitted at %llu, before memory answered any of its misses "
                    "(%llu)",
-                   k, (unsigned long long)f.admit_cycle, (unsigned long long)first_answer));
+                   k, (unsigned long long)f.admission_cycle, (unsigned long long)first_answer));
       // another domain is not held by domain 0's partition
-      if (o.admit_cycle > o.valid_cycle + 32) other_late++;
+      if (o.admission_cycle > o.valid_cycle + 32) other_late++;
     }
     if (other_late) h.fail(fmt("%d rounds: domain 1 waited more than 32 cycles for admission", other_late));
     if (close == 0) h.fail("no round admitted the same-ID read within 3 cycles of the miss's response");

@@ -64,7 +64,7 @@ VictimFigures run(const cht::TestContext &ctx, bool thrash, bool shared_buckets)
   cht::Harness h(options);
   h.dram.knobs.read_lat_min = READ_LATENCY_MIN;
   h.dram.knobs.read_lat_max = READ_LATENCY_MAX;
-  // the probe sets admit_cycle of every transaction
+  // the probe sets tag_issue_cycle of every transaction
   h.on_issue([](const cht::IssueEvent &, const cht::Txn *) {});
   cht::Requester &attacker = h.add_requester(0, 63, ATTACKER, ATTACKER_OUTSTANDING);
   cht::Requester &victim = h.add_requester(64, 127, VICTIM, VICTIM_OUTSTANDING);
@@ -157,13 +157,13 @@ VictimFigures run(const cht::TestContext &ctx, bool thrash, bool shared_buckets)
       ++figures.requests;
       if (txn.latency() < uint64_t(READ_LATENCY_MIN)) ++figures.fast;
       figures.to_data.push_back(txn.first_cycle - txn.valid_cycle);
-      if (!txn.admitted) {
+      if (!txn.tag_issued) {
         ++figures.unissued;
         return;
       }
-      if (txn.valid_cycle > txn.accept_cycle || txn.accept_cycle > txn.admit_cycle)
+      if (txn.valid_cycle > txn.accept_cycle || txn.accept_cycle > txn.tag_issue_cycle)
         h.fail("perf_isolation: ARVALID, AR handshake and issue of a read out of order");
-      figures.admission.push_back(txn.admission_wait());
+      figures.admission.push_back(txn.tag_issue_wait());
     });
   }
   if (!h.run_until([&] { return victim.idle(); }, 5'000'000)) h.fail("perf_isolation: victim measurement stalled");
