@@ -74,8 +74,9 @@ Interface rules
 ~~~~~~~~~~~~~~~
 
 The tests below each check one rule of :doc:`interface` from the ports, with the reference model checking every
-response. The issue probe of the harness gives the cycle a request is admitted, and the tag rows are read through the
-backdoor.
+response. The harness reports each admission, the cycle in which a request leaves its queue, one cycle late from the
+offer register that the admitted request loads. The issue probe gives the later cycle in which a request enters the tag
+pipeline, and the tag rows are read through the backdoor.
 
 The reference model allows SLVERR for a legal request only as a request of a failed fill. Each such response must leave
 after the last beat of the failed read and be one of at most four for that read, and every one accepted after the read
@@ -113,12 +114,12 @@ Test                            Stimulus                                 Checks
 ``id_partition_full_writes``    four write IDs of one domain held by     a fifth write ID answered after the first
                                 partial-write misses on slow memory      of the four, that domain's reads and
                                                                          another domain's writes not held back
-``config_second_cycle``         a quota raised from 0 under a waiting    the request admitted no earlier than the
+``config_second_cycle``         a quota raised from 0 under a waiting    the request admitted in exactly the
                                 request, and a way mask flipped and a    second cycle after the access phase,
-                                cap of zero written while a miss arrives misses admitted from that cycle on
-                                every cycle                              installed in the new ways, none admitted
-                                                                         from the third cycle after the cap
-                                                                         installed
+                                cap of zero written while a miss arrives misses issued into the tag pipeline from
+                                every cycle                              that cycle on installed in the new ways,
+                                                                         none issued from the third cycle after
+                                                                         the cap installed
 ``mshr_in_use_timing``          a miss admitted by a quota write, and    the read returns the admission exactly
                                 ``MSHR_IN_USE`` read with its access     when its access phase is two or more
                                 phase zero to three cycles after the     cycles after it

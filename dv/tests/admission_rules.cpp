@@ -98,10 +98,12 @@ CHT_TEST(same_id_waits_on_channel) {
 }
 
 // Configuration written under traffic applies to requests decided from the second cycle after the
-// write's access phase, and a new OCC_CAP to installs decided from the third. Decisions are not
-// visible at the ports, so bounds are checked: a request of a domain raised from quota 0 issues no
-// earlier than the second cycle, a miss that issues from the second cycle on installs within the way
-// mask written, and one that issues from the third cycle after a cap of zero installs nothing.
+// write's access phase, and a new OCC_CAP to installs decided from the third. Admission decides a
+// request in the cycle it leaves its queue, so a read of a domain raised from quota 0, with nothing
+// else waiting, is admitted in exactly the second cycle. The tag pipeline's decisions are not visible
+// at the ports, so the others are bounded by the issue into the pipeline: a miss that issues from the
+// second cycle on installs within the way mask written, and one that issues from the third cycle
+// after a cap of zero installs nothing.
 CHT_TEST(config_second_cycle) {
   return verdict("config_second_cycle", [&](std::string& note) {
     Bench b(ctx, watchdog());
@@ -111,6 +113,10 @@ CHT_TEST(config_second_cycle) {
     Requester& r0 = h.add_requester(0, 15, 0, 16);
     Requester& r1 = h.add_requester(16, 31, 1 % D, 16);
     Accepts acc(h);
+    std::map<uint64_t, uint64_t> admitted;  // serial -> admission cycle
+    h.on_admission([&](const AdmissionEvent& e, const Txn* t) {
+      if (t) admitted[t->serial] = e.cycle;
+    });
     std::map<uint64_t, uint64_t> issued;  // serial -> issue cycle
     h.on_issue([&](const IssueEvent& e, const Txn* t) {
       if (t) issued[t->serial] = e.cycle;
@@ -125,17 +131,18 @@ CHT_TEST(config_second_cycle) {
       Completions c;
       uint64_t s = r0.read_line(hot[size_t(k) % 8], uint8_t(k % 16), 0, c.cb());
       h.tick(20 + k);
-      if (issued.count(s)) h.fail(fmt("round %d: a read of domain 0 issued with MSHR_QUOTA 0", k));
+      if (!acc.accepted(s)) h.fail(fmt("round %d: the read of domain 0 was not accepted", k));
+      if (admitted.count(s)) h.fail(fmt("round %d: a read of domain 0 admitted with MSHR_QUOTA 0", k));
       if (h.apb_write(reg::dom(0, reg::MSHR_QUOTA), q)) h.fail("MSHR_QUOTA[0] write refused");
       uint64_t a = acc.apb_access;
-      if (!h.drain(20000) || !issued.count(s)) {
-        h.fail(fmt("round %d: the read never issued after its quota was raised", k));
+      if (!h.drain(20000) || !admitted.count(s)) {
+        h.fail(fmt("round %d: the read was never admitted after its quota was raised", k));
         continue;
       }
-      int64_t off = int64_t(issued[s]) - int64_t(a);
-      if (off < 2)
-        h.fail(fmt("round %d: the read issued %lld cycles after the access phase that raised its quota, before the "
-                   "second cycle",
+      int64_t off = int64_t(admitted[s]) - int64_t(a);
+      if (off != 2)
+        h.fail(fmt("round %d: the read was admitted %lld cycles after the access phase that raised its quota, not in "
+                   "the second cycle",
                    k, (long long)off));
       quota_offsets += fmt(" %lld", (long long)off);
     }
@@ -210,8 +217,8 @@ CHT_TEST(config_second_cycle) {
         }
       }
     }
-    note = fmt("quota raise to issue (cycles):%s; %d misses issued from the second cycle after a mask write and %d from "
-               "the third after a cap write checked",
+    note = fmt("quota raise to admission (cycles):%s; %d misses issued from the second cycle after a mask write and %d "
+               "from the third after a cap write checked",
                quota_offsets.c_str(), checked, cap_checked);
     return b.finish();
   });
