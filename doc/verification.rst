@@ -85,7 +85,9 @@ was sent has answered, one of them must have answered SLVERR. A SLVERR read carr
 beat of a read carries the same RRESP. The ready model (``dv/model/ready_model.cpp``) predicts ARREADY, AWREADY and
 WREADY from the requests accepted, admitted and answered and the W beats taken before each cycle. The write data slots
 are freed at a point that the ports do not show, so AWREADY is checked only where the other conditions decide it or
-where the slots held are known to be all of them or fewer.
+where the slots held are known to be all of them or fewer. The harness runs the ready model in every top-level test.
+It checks every cycle from the first read of ``STATUS`` with ``INIT_DONE`` set after a reset until the next reset, and
+every harness prints the number of cycles it checked when the test ends.
 
 =============================== ======================================== ==========================================
 Test                            Stimulus                                 Checks

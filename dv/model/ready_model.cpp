@@ -27,6 +27,10 @@ void ReadyModel::on_up_accept(const Txn& t) { accepted_now_.push_back(t); }
 
 void ReadyModel::on_up_done(const Txn& t) { done_now_.push_back(t); }
 
+void ReadyModel::on_apb(uint32_t addr, bool write, uint32_t, uint32_t rdata, bool slverr) {
+  if (addr == reg::STATUS && !write && !slverr && (rdata & 1)) enabled_ = true;
+}
+
 void ReadyModel::accept(const Txn& t) {
   bool erroneous = !t.legal(h_.cfg);
   queued_[t.serial] = {t.write, queue_of(t.domain, erroneous)};

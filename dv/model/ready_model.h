@@ -25,7 +25,7 @@ class ReadyModel : public Observer {
   static constexpr int W_WRITES = 4;
 
   explicit ReadyModel(Harness& h);
-  // checking starts after initialization and stops at every reset
+  // checking starts once STATUS has been read with INIT_DONE set, or at enable(), and stops at every reset
   void enable() { enabled_ = true; }
   bool enabled() const { return enabled_; }
 
@@ -40,6 +40,7 @@ class ReadyModel : public Observer {
   void on_reset() override;
   void on_up_accept(const Txn& t) override;
   void on_up_done(const Txn& t) override;
+  void on_apb(uint32_t addr, bool write, uint32_t wdata, uint32_t rdata, bool slverr) override;
   void on_cycle() override;
 
  private:

@@ -6,6 +6,7 @@
 #include <stdexcept>
 
 #include "Vcht_llc.h"
+#include "ready_model.h"
 #include "verilated.h"
 #include "verilated_syms.h"
 #if VM_COVERAGE
@@ -627,9 +628,13 @@ Harness::Harness(const HarnessOptions& o)
   top_->i_clk = 0;
   top_->i_rst_n = 0;
   top_->eval();
+  ready_ = std::make_unique<ReadyModel>(*this);
 }
 
 Harness::~Harness() {
+  fprintf(stderr, "ready model: %llu AR, %llu AW (%llu left to the data slots) and %llu W cycles checked\n",
+          (unsigned long long)ready_->ar_checked(), (unsigned long long)ready_->aw_checked(),
+          (unsigned long long)ready_->aw_unknown(), (unsigned long long)ready_->w_checked());
   top_->final();
 #if VM_COVERAGE
   // one file per harness in the folder that make test names, merged by make coverage

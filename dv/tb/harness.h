@@ -27,6 +27,8 @@
 //   Backdoor   reads tag and state rows of the behavioral RAMs (u_tag.g_bank[i].u_*_ram.mem) and
 //              data array rows (u_dp.u_data_ram.mem) through Verilator's public scope table.
 //   protocol   ProtocolMonitor (protocol.h): the channel rules of every port, sampled each cycle.
+//   ready      ReadyModel (ready_model.h): ARREADY, AWREADY and WREADY against the interface's
+//              table in every cycle from the first STATUS read with INIT_DONE set after a reset.
 //   on_issue   reports every request that issues into the tag pipeline (new_valid, new_req and
 //              new_issue of TOP.cht_llc, read through the same scope table) and matches it to
 //              its upstream transaction, which gets its tag_issue_cycle.
@@ -60,6 +62,8 @@ class Vcht_llc;
 class VerilatedContext;
 
 namespace cht {
+
+class ReadyModel;
 
 // build configuration (from the CHT_* macros of the build)
 struct Config {
@@ -416,6 +420,7 @@ class Harness {
   Trng trng;
   Backdoor backdoor;
   ProtocolMonitor protocol;  // channel rules of every port, on in every test
+  ReadyModel& ready() { return *ready_; }  // upstream readiness, on in every test after initialization
 
   // APB (blocking; traffic keeps running). Return PSLVERR.
   bool apb_read(uint32_t addr, uint32_t& data);
@@ -483,6 +488,7 @@ class Harness {
   std::vector<std::unique_ptr<Requester>> requesters_;
   std::vector<Observer*> observers_;
   std::vector<std::function<void()>> hooks_;
+  std::unique_ptr<ReadyModel> ready_;
   int errors_ = 0;
   std::string first_error_;
   // issue probe

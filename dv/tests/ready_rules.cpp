@@ -34,12 +34,11 @@ CHT_TEST(ready_conditions) {
     Bench b(ctx, watchdog());
     Harness& h = b.h;
     assert_mode(h);
-    ReadyModel rm(h);
+    ReadyModel& rm = h.ready();
     int D = h.cfg.domains;
     Requester& r0 = h.add_requester(0, 255, 0, 32);
     Requester& r1 = h.add_requester(0, 255, 1 % D, 32);
     b.start();
-    rm.enable();
     uint32_t q = uint32_t(h.cfg.mshrs / D);
     std::vector<uint64_t> hot;
     for (int i = 0; i < 16; i++) hot.push_back(0x5C0000 + uint64_t(i) * 0x45);
@@ -112,10 +111,9 @@ CHT_TEST(random_ready) {
     Bench b(ctx);
     Harness& h = b.h;
     assert_mode(h);
-    ReadyModel rm(h);
+    ReadyModel& rm = h.ready();
     for (int i = 0; i < 4; i++) h.add_requester(uint8_t(16 * i), uint8_t(16 * i + 15), uint8_t(i % h.cfg.domains), 24);
     b.start();
-    rm.enable();
     for (int i = 0; i < h.num_requesters(); i++) h.requester(i).set_ready(0.5 + 0.1 * i, 0.6);
     h.opt.ar_valid = 0.9;
     h.opt.aw_valid = 0.9;
