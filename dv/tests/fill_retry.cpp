@@ -184,7 +184,7 @@ CHT_TEST(tr2_fill_behind_each_candidate) {
       const uint64_t rd = hitter.issue_read((p.line << 6) + 32 * uint64_t(k), uint8_t(hitter.id_lo()), 1, 0, 5,
                                             BURST_INCR, false, keep);
       h.run_until([&] { return finished(rd); }, 500);
-      const int rdelay = finished(rd) && done[rd].admitted ? int(done[rd].admit_cycle - start) : -1;
+      const int rdelay = finished(rd) && done[rd].tag_issued ? int(done[rd].tag_issue_cycle - start) : -1;
       marked = p;
       dirty = 0;
       start = h.cycle();
@@ -192,13 +192,13 @@ CHT_TEST(tr2_fill_behind_each_candidate) {
                                              {partial_strobe(h)}, 0, 5, BURST_INCR, false, keep);
       h.run_until([&] { return finished(wr) && dirty; }, 500);
       requests += 2;
-      if (!finished(wr) || !done[wr].admitted || !dirty) {
+      if (!finished(wr) || !done[wr].tag_issued || !dirty) {
         h.fail(fmt("calibration: write hit of line %011llx not issued, answered or marked dirty",
                    (unsigned long long)p.line));
         return b.finish();
       }
-      const int wdelay = int(done[wr].admit_cycle - start);
-      const int rows = int(dirty - done[wr].admit_cycle);
+      const int wdelay = int(done[wr].tag_issue_cycle - start);
+      const int rows = int(dirty - done[wr].tag_issue_cycle);
       if (k && (rdelay != read_delay || wdelay != write_delay || rows != row_delay))
         h.fail(fmt("calibration: idle issue delays %d and %d and row delay %d differ from %d, %d and %d", rdelay,
                    wdelay, rows, read_delay, write_delay, row_delay));
@@ -307,7 +307,7 @@ CHT_TEST(tr2_fill_behind_each_candidate) {
                 return b.finish();
               }
               const int64_t alloc = int64_t(install.seen) - row_delay;
-              const int64_t hit_issue = done[hit].admitted ? int64_t(done[hit].admit_cycle) : -1;
+              const int64_t hit_issue = done[hit].tag_issued ? int64_t(done[hit].tag_issue_cycle) : -1;
               const int64_t gap = alloc - first;
               worst = std::max(worst, int(gap));
               const std::string what =
@@ -444,11 +444,11 @@ CHT_TEST(tr2_fill_behind_walk) {
       h.run_until([&] { return finished(wr) && dirty; }, 500);
       on = false;
       requests++;
-      if (!finished(wr) || !done[wr].admitted || !dirty) {
+      if (!finished(wr) || !done[wr].tag_issued || !dirty) {
         h.fail("calibration: write hit not issued, answered or marked dirty");
         return b.finish();
       }
-      row_delay = int(dirty - done[wr].admit_cycle);
+      row_delay = int(dirty - done[wr].tag_issue_cycle);
       const uint64_t line = line_in_row(b, b.m.salts().current(), 0, 0, used);
       install.start(line);
       const uint64_t s = misser.read_line(line, uint8_t(misser.id_lo()), misser.domain(), keep);
@@ -671,11 +671,11 @@ CHT_TEST(tr2_fill_behind_fill) {
     h.run_until([&] { return finished(wr) && dirty; }, 500);
     on = false;
     requests++;
-    if (!finished(wr) || !done[wr].admitted || !dirty) {
+    if (!finished(wr) || !done[wr].tag_issued || !dirty) {
       h.fail("calibration: write hit not issued, answered or marked dirty");
       return b.finish();
     }
-    const int row_delay = int(dirty - done[wr].admit_cycle);
+    const int row_delay = int(dirty - done[wr].tag_issue_cycle);
     int fill_issue = -1;
     for (int k = 0; k < 2; k++) {
       const uint64_t line = line_in_row(b, salts, 0, uint32_t(h.rand_range(0, g.sets - 1)), used);
@@ -852,11 +852,11 @@ CHT_TEST(tr2_fill_behind_probe) {
       h.run_until([&] { return finished(wr) && dirty; }, 500);
       on = false;
       requests++;
-      if (!finished(wr) || !done[wr].admitted || !dirty) {
+      if (!finished(wr) || !done[wr].tag_issued || !dirty) {
         h.fail("calibration: write hit not issued, answered or marked dirty");
         return b.finish();
       }
-      row_delay = int(dirty - done[wr].admit_cycle);
+      row_delay = int(dirty - done[wr].tag_issue_cycle);
       const uint64_t line = line_in_row(b, b.m.salts().current(), 0, 0, used);
       install.start(line);
       const uint64_t s = misser.read_line(line, uint8_t(misser.id_lo()), misser.domain(), keep);
