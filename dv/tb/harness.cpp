@@ -6,6 +6,7 @@
 #include <stdexcept>
 
 #include "Vcht_llc.h"
+#include "ready_model.h"
 #include "verilated.h"
 #include "verilated_syms.h"
 #if VM_COVERAGE
@@ -627,9 +628,13 @@ Harness::Harness(const HarnessOptions& o)
   top_->i_clk = 0;
   top_->i_rst_n = 0;
   top_->eval();
+  ready_ = std::make_unique<ReadyModel>(*this);
 }
 
 Harness::~Harness() {
+  fprintf(stderr, "ready model: %llu AR, %llu AW (%llu left to the data slots) and %llu W cycles checked\n",
+          (unsigned long long)ready_->ar_checked(), (unsigned long long)ready_->aw_checked(),
+          (unsigned long long)ready_->aw_unknown(), (unsigned long long)ready_->w_checked());
   top_->final();
 #if VM_COVERAGE
   // one file per harness in the folder that make test names, merged by make coverage
@@ -824,7 +829,7 @@ void Harness::drive_upstream() {
 
 void Harness::complete(std::shared_ptr<Txn> x) {
   up_done_++;
-  if (issue_sampled_ && !x->admitted) {
+  if (issue_sampled_ && !x->tag_issued) {
     auto& q = (x->write ? unissued_wr_ : unissued_rd_)[x->id];
     for (auto it = q.begin(); it != q.end(); ++it)
       if (*it == x) {
@@ -1292,8 +1297,8 @@ void Harness::match_issue(const IssueEvent& e) {
   for (auto it = q.begin(); it != q.end(); ++it) {
     Txn& x = **it;
     if (line_of(x.addr) != e.line || (x.domain & 7) != e.domain) continue;
-    x.admit_cycle = e.cycle;
-    x.admitted = true;
+    x.tag_issue_cycle = e.cycle;
+    x.tag_issued = true;
     matched = &x;
     q.erase(it);
     break;
