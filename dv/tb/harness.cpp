@@ -1112,17 +1112,25 @@ bool Harness::run_until(const std::function<bool()>& pred, uint64_t limit) {
   return pred();
 }
 
+bool Harness::quiet() const {
+  for (auto& r : requesters_)
+    if (!r->idle()) return false;
+  if (!dram.idle()) return false;
+  return !top_->o_m_arvalid && !top_->o_m_awvalid && !top_->o_m_wvalid;
+}
+
 bool Harness::drain(uint64_t limit, int extra) {
-  bool ok = run_until(
-      [&] {
-        for (auto& r : requesters_)
-          if (!r->idle()) return false;
-        return dram.idle();
-      },
-      limit);
-  if (!ok) fail("drain: traffic did not finish");
-  tick(extra);
-  return ok;
+  uint64_t start = cycle_;
+  int quiet_cycles = 0;
+  while (quiet_cycles < extra) {
+    if (cycle_ - start >= limit) {
+      fail("drain: traffic did not finish");
+      return false;
+    }
+    quiet_cycles = quiet() ? quiet_cycles + 1 : 0;
+    tick();
+  }
+  return true;
 }
 
 void Harness::drive_apb() {

@@ -201,7 +201,7 @@ class Dram {
   std::function<int(bool write, uint8_t id, uint64_t line)> latency;
   int reads_outstanding() const { return int(reads_.size()); }
   int writes_outstanding() const;
-  bool idle() const { return reads_.empty() && writes_outstanding() == 0; }
+  bool idle() const { return reads_.empty() && writes_outstanding() == 0 && early_w_.empty(); }
   const DramStats& stats() const { return stats_; }
   // lines currently read or written downstream
   bool line_busy(uint64_t line) const;
@@ -405,7 +405,10 @@ class Harness {
   bool in_reset() const { return in_reset_; }
   // run until pred() is true or limit cycles; returns pred()
   bool run_until(const std::function<bool()>& pred, uint64_t limit);
-  // run until every requester is idle and downstream is quiet, then extra cycles
+  // every requester idle, memory idle and no downstream request or write beat offered
+  bool quiet() const;
+  // Run until quiet() has held for extra cycles in a row. A writeback can reach memory well after
+  // the last upstream response, so any downstream activity starts the count again.
   bool drain(uint64_t limit = 500'000, int extra = 50);
 
   // components

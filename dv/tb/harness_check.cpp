@@ -130,4 +130,33 @@ CHT_TEST(harness_probes) {
   return errors;
 }
 
+// A write of a domain with no ways is answered before it goes to memory. Memory holds AWREADY low
+// for a while after that answer, and drain must not return before the write has reached memory.
+CHT_TEST(harness_drain_late_write) {
+  Bench b(ctx);
+  Harness& h = b.h;
+  Requester& w = h.add_requester(0x10, 0x1F, 1, 8);
+  DownTimes down(h);
+  b.start();
+  if (h.apb_write(reg::dom(1, reg::WAY_MASK), 0)) h.fail("WAY_MASK write refused");
+
+  const uint64_t line = 0x3579B;
+  const uint64_t hold = 300;
+  uint64_t release = UINT64_MAX;
+  h.add_hook([&] { h.dram.knobs.aw_ready = h.cycle() < release ? 0.0 : 1.0; });
+  Txn wr = blocking_write(h, w, line << 6, 0x13, 1, Bench::beats_of(b.random_line()), strobes_full(), 1, 5,
+                          BURST_INCR, false, 2000);
+  release = wr.done_cycle + hold;
+  if (down.write_done.count(line)) h.fail("the write reached memory while AWREADY was held low");
+
+  h.drain();
+  if (!down.write_done.count(line))
+    h.fail(fmt("drain returned at cycle %llu, and the write answered at cycle %llu never reached memory",
+               (unsigned long long)h.cycle(), (unsigned long long)wr.done_cycle));
+  else if (down.write_done[line] < release)
+    h.fail(fmt("the write reached memory at cycle %llu, before AWREADY was released at cycle %llu",
+               (unsigned long long)down.write_done[line], (unsigned long long)release));
+  return b.finish();
+}
+
 }  // namespace cht

@@ -138,15 +138,13 @@ void Traffic::step() {
   if (stopped_) return;
   if (k_.scan_every > 0 && since_scan_ >= k_.scan_every) {
     // let the traffic settle, then scan
-    bool quiet = h.dram.idle();
-    for (int i = 0; i < h.num_requesters(); i++)
-      if (!h.requester(i).idle()) quiet = false;
-    if (!quiet) {
+    if (!h.quiet()) {
       settle_start_ = NOT_SETTLING;
       return;
     }
     // Wait as long as drain() does before scanning, because a line can be installed after its
-    // last response and its FILL writes the data array a cycle after the tag row.
+    // last response, its FILL writes the data array a cycle after the tag row, and its victim
+    // reaches memory later still.
     if (settle_start_ == NOT_SETTLING) settle_start_ = h.cycle();
     if (h.cycle() - settle_start_ < SETTLE_CYCLES) return;
     settle_start_ = NOT_SETTLING;
