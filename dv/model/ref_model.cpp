@@ -667,10 +667,15 @@ void RefModel::on_dn_b(uint8_t id, uint64_t line, uint8_t resp) {
     wb_error_seen_ = true;
     wb_error_addr_ = line << 6;
   }
-  // the line's data is lost: memory keeps its old value
+  // The data this writeback carried is lost and memory keeps its old value. A write accepted since
+  // the writeback left, or one that the writeback did not carry, was performed after the eviction.
+  // No fill can start before this B, so such a write that has already been answered covered the
+  // whole line and installed it anew, and the line keeps the model's value.
   if (ls.writes.empty() && ls.reads.empty() && ls.wb_in_flight == 0) {
-    ls.base.assign(1, h_.dram.peek(line));
-    ls.unknown = false;
+    if (!ls.written) {
+      ls.base.assign(1, h_.dram.peek(line));
+      ls.unknown = false;
+    }
   } else {
     ls.unknown = true;
   }

@@ -138,3 +138,41 @@ CHT_TEST(error_no_side_effects) {
     return b.finish();
   });
 }
+
+// A write of a domain with no ways goes to memory, and its writeback fails after a full-line write of
+// another domain has installed the line anew. The failure loses only the data that writeback carried,
+// so a read returns the full-line write.
+CHT_TEST(wb_error_behind_full_write) {
+  Bench b(ctx);
+  Harness& h = b.h;
+  Requester& r0 = h.add_requester(0x00, 0x0F, 0, 8);
+  Requester& r1 = h.add_requester(0x10, 0x1F, 1, 8);
+  struct Down : Observer {
+    Harness& h;
+    std::map<uint64_t, uint64_t> written, answered;
+    explicit Down(Harness& hh) : h(hh) { h.add_observer(this); }
+    void on_dn_write(uint8_t, uint64_t line, const Line&, bool) override { written[line] = h.cycle(); }
+    void on_dn_b(uint8_t, uint64_t line, uint8_t) override { answered[line] = h.cycle(); }
+  } down(h);
+  b.start();
+  if (h.apb_write(reg::dom(1, reg::WAY_MASK), 0)) h.fail("WAY_MASK write refused");
+
+  const uint64_t x = 0x4D0123;
+  h.dram.inject_write_error(x, RESP_SLVERR);
+  h.dram.set_write_latency(x, 400);
+  blocking_write(h, r1, x << 6, 0x11, 1, Bench::beats_of(b.random_line()), strobes_full());
+  if (!h.run_until([&] { return down.written.count(x) != 0; }, 2000))
+    h.fail("the write of domain 1 never reached memory");
+
+  const Line newer = b.random_line();
+  Txn full = blocking_write(h, r0, x << 6, 0x02, 0, Bench::beats_of(newer), strobes_full());
+  if (down.answered.count(x)) h.fail("the failing writeback was answered before the full-line write completed");
+  if (!h.run_until([&] { return down.answered.count(x) != 0; }, 2000)) h.fail("the failing writeback was never answered");
+  if (!b.m.wb_error_seen()) h.fail("the writeback did not fail");
+
+  Txn rd = blocking_read(h, r0, x << 6, 0x03, 0);
+  if (rd.rdata != Bench::beats_of(newer))
+    h.fail(fmt("read after the failed writeback does not return the full-line write answered at cycle %llu",
+               (unsigned long long)full.done_cycle));
+  return b.finish();
+}
