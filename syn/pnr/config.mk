@@ -36,6 +36,10 @@ export PLACE_DENSITY = 0.30
 # Routability-driven placement estimated a congestion of 2.5 halfway through placement, while the
 # global router found 4 overflowed gcells on the finished placement, so it is left off here.
 export GPL_ROUTABILITY_DRIVEN = 0
+else ifeq ($(CHT_UNIT),cht_up_port)
+# The upstream port's 28 small register-file macros with their 6 um halos take about 15,000 um2, so
+# at 40 % the macro placer found no room for the cells (MPL-0065).
+export CORE_UTILIZATION = 25
 else
 export CORE_UTILIZATION ?= 40
 endif
