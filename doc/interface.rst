@@ -149,8 +149,9 @@ Requests wait in a queue per domain and direction (four entries each). A request
 token, its ID has an entry in the order table or a free one in its domain's partition and, for a write, its data has all
 arrived. A domain has ``MSHR_QUOTA - MSHR_IN_USE`` tokens, or none when that is negative. A request that hits or joins
 another request's miss returns its token when its lookup completes. A request that takes an MSHR entry holds its token
-until the entry is released. A miss releases its entry once its FILL has written the line and every request that joined
-it has responded, so its token comes back some cycles after its response. Admission also needs resources that all
+until the entry is released. A miss releases its entry when its FILL is decided in the tag pipeline, which follows the
+responses of every request that joined it, so its token comes back some cycles after its response and before the line
+is written to the data array. Admission also needs resources that all
 domains share: a free MSHR entry overall and space in the R queue (reads) or B queue (writes).
 
 Admission is round-robin over the domains in index order, with the queues of erroneous requests last, and each domain

@@ -486,9 +486,19 @@ Entries
 Each admitted request holds one domain token and one global entry count from admission until its decision, and keeps it
 while it holds an MSHR entry. A hit that is due, an error that is due and a merge return both at the decision. An
 erroneous request holds the error allowance instead of a domain token. When it is held, its entry's release returns the
-allowance and the global count (``o_release_error``), and no domain's count changes. The release picker chooses one
-RELEASE entry a cycle, and the release leaves from registers in the next cycle. The entry is FREE from the cycle
-after.
+allowance and the global count (``o_release_error``), and no domain's count changes. A line entry is released at its
+FILL or FILL_BYPASS decision. The entry is FREE from the next cycle, and its release leaves from the release registers
+in that cycle. Other entries reach RELEASE, and the release picker chooses one of them a cycle. Its release leaves from
+the same registers in the next cycle, and the entry is FREE from the cycle after. A FILL decision takes the registers
+ahead of the picker, which then keeps its choice for the next cycle. The FILL kind and source entry are taken from the
+registered early decision, which the view never changes for a FILL.
+
+The data path frees the entry's fill buffer slot some cycles after the FILL decision, once the FILL command has read it.
+The entry therefore sets a busy flag at the decision, and its next occupant neither offers its memory read nor its FILL
+until the first ``fb_release`` of the entry clears the flag. Every other write to the slot is a command, and commands
+reach the data path in order behind the FILL. Memory data is the only write that bypasses the command queue, and it
+needs the read. The data path frees one entry's slot in command order, so an entry owes at most two releases, the
+FILL's and one of its next occupant.
 
 =========== ============================================================================================
 State       Meaning
@@ -501,7 +511,8 @@ FILLQ       line entry, every target served, FILL requested
 FILLING     line entry, FILL issued
 WAIT        one request waiting for an event, then REPLAY
 HELD        one request performed and waiting for its ticket
-DRAIN       released by the pipeline, waiting for the data path to finish reading its fill buffer slot
+DRAIN       held read served or failed fill's last target served, waiting for its fill buffer slot release
+RELEASE     waiting for the release picker
 =========== ============================================================================================
 
 A line entry holds up to ``TARGETS`` (4) requests in arrival order. Target 0 is the request that allocated it. An entry
@@ -511,8 +522,8 @@ the NEW or REPLAY op at the decide stage found the entry in its line CAM, so a F
 lands on its entry. An entry whose memory read failed still accepts targets. Its last service is dropped in the same
 cycles and picked again later, so a request cannot join after the entry has answered its last target. Ops at the read and compare stages are
 not protected by these holds. They read the entry's state again at the decide stage (see below), so one whose line's
-FILL issued in the meantime takes a WAIT, and one whose entry was closed allocates a new entry. A DRAIN entry is
-invisible to the line CAM.
+FILL issued in the meantime takes a WAIT, and one whose entry was closed allocates a new entry. An entry freed by its
+FILL decision is invisible to the line CAM, and so is a DRAIN entry.
 
 The file qualifies the payloads of the ops at the compare and decide stages and of the data path events with their
 valid bits, because the registers behind them are not reset. The decision, the writeback lines and the line of the op at
@@ -1083,6 +1094,9 @@ cht_mshr      a_pipe_push_order,       every push, from the pipeline or the file
               a_mshr_push_order        the next in decision order of its direction and slot
 cht_mshr      a_read_after_writeback   no AR is sent for a line whose writeback is waiting for its B
 cht_mshr      a_fill_after_writeback   no FILL issues for such a line
+cht_mshr      a_owed_bound             an entry owes at most two fill buffer slot releases
+cht_mshr      a_no_read_while_owed,    no AR and no FILL leaves for an entry that is owed a slot release
+              a_no_fill_while_owed
 cht_dp_wb_buf a_set_at_alloc           every writeback is announced with its line and a free index when allocated
 cht_dp_wb_buf a_clear_at_b             a writeback is cleared only by its B response
 cht_dp_wb_buf a_line_table             the line table holds exactly the writebacks without B
@@ -1152,7 +1166,8 @@ any hit, way or victim can occur at any decision. The following are assumed, eac
   compared for equality, so this shows every way that four entries can share a line or an ID.
 * At most one way hits, as the compare stage's own assertion checks.
 * The data path reports a fill only for a read that memory received, and releases a fill buffer slot only after the
-  decision or the last service that reads it.
+  decision or the last service that reads it. The checker counts the releases owed to each entry, which may be two
+  after a FILL decision. One entry's releases are alike, so their order needs no further assumption.
 * The writeback buffer behaves as its own checker proves.
 * A writeback entry is allocated exactly one cycle after the decision that evicts a dirty line, as the command queue
   allocates it (``m_wb_set_announced``).

@@ -120,6 +120,7 @@ module cht_mshr
   logic           [     MSHRS-1:0] retried;
   logic           [     MSHRS-1:0] loading;
   logic           [     MSHRS-1:0] release_request;
+  logic           [     MSHRS-1:0] fb_busy;
 
   // grants and events
   logic           [     MSHRS-1:0] ar_grant;
@@ -205,6 +206,9 @@ module cht_mshr
   // token release
   logic                            release_pick_valid;
   mshr_idx_t                       release_pick;
+  logic                            fill_release;
+  mshr_idx_t                       release_entry;
+  logic                            release_fill_r;
   logic                            release_valid_r;
   mshr_idx_t                       release_entry_r;
   logic                            release_error_r;
@@ -331,7 +335,8 @@ module cht_mshr
         .o_next_ticket    (next_ticket[e]),
         .o_loading        (loading[e]),
         .o_release_request(release_request[e]),
-        .o_retried        (retried[e])
+        .o_retried        (retried[e]),
+        .o_fb_busy        (fb_busy[e])
     );
   end
 
@@ -712,29 +717,38 @@ module cht_mshr
       .o_mcmd           (o_mcmd)
   );
   // token release, one a cycle
+  // A FILL decision frees its entry at once and takes the release register ahead of the picker.
+  // Its kind and source entry are read from the early decision, which the view never changes for
+  // a FILL, to keep the decision mux off this path.
+  assign fill_release = i_decide_valid &&
+      ((i_decide_pre.kind == DEC_FILL) || (i_decide_pre.kind == DEC_FILL_BYPASS));
+  assign release_entry = fill_release ? i_decide_pre.src_entry : release_pick;
+
   cht_mshr_pick #(
       .COUNT(MSHRS)
   ) u_release_pick (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_request(release_request & ~release_grant),
-      .i_advance(release_pick_valid),
+      .i_advance(release_pick_valid && !fill_release),
       .o_valid  (release_pick_valid),
       .o_index  (release_pick)
   );
 
-  // the release leaves from registers and frees its entry a cycle after the pick
+  // the release leaves from registers, and a picked entry is freed a cycle after its pick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       release_valid_r  <= 1'b0;
+      release_fill_r   <= 1'b0;
       release_entry_r  <= '0;
       release_error_r  <= 1'b0;
       release_domain_r <= '0;
     end else begin
-      release_valid_r  <= release_pick_valid;
-      release_entry_r  <= release_pick;
-      release_error_r  <= head_error[release_pick];
-      release_domain_r <= token_domain[release_pick];
+      release_valid_r  <= release_pick_valid || fill_release;
+      release_fill_r   <= fill_release;
+      release_entry_r  <= release_entry;
+      release_error_r  <= head_error[release_entry];
+      release_domain_r <= token_domain[release_entry];
     end
   end
 
@@ -744,12 +758,28 @@ module cht_mshr
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      release_grant[e] = release_valid_r && (release_entry_r == mshr_idx_t'(e));
+      release_grant[e] = release_valid_r && !release_fill_r && (release_entry_r == mshr_idx_t'(e));
     end
   end
 
 `ifndef SYNTHESIS
-  logic wb_coming_r;
+  logic      wb_coming_r;
+  logic      fill_release_r;
+  mshr_idx_t fill_entry_r;
+  logic      fill_error_r;
+  owner_t    fill_domain_r;
+
+  // token fields of a FILL decision's entry, for its release a cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_release_r <= 1'b0;
+    end else begin
+      fill_release_r <= fill_release;
+    end
+    fill_entry_r  <= decision.src_entry;
+    fill_error_r  <= head_error[decision.src_entry];
+    fill_domain_r <= token_domain[decision.src_entry];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -871,9 +901,18 @@ module cht_mshr
                     (decision.victim_dirty || decision.line_dirty)))));
   a_release_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_release_valid |-> release_request[release_entry_r] &&
+    o_release_valid && !release_fill_r |-> release_request[release_entry_r] &&
       (o_release_error == head_error[release_entry_r]) &&
       (o_release_domain == token_domain[release_entry_r]));
+  a_fill_release_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_release == (dec_kind[DEC_FILL] || dec_kind[DEC_FILL_BYPASS]) &&
+      (!fill_release || (i_decide_pre.src_entry == decision.src_entry)));
+  a_fill_release_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_release_r |-> o_release_valid && release_fill_r && free[release_entry_r] &&
+      fb_busy[release_entry_r] && (release_entry_r == fill_entry_r) &&
+      (o_release_error == fill_error_r) && (o_release_domain == fill_domain_r));
   a_decide_ticket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     target_write |-> i_decide_valid && (decision.ticket.slot == decide_slot) &&
@@ -904,6 +943,29 @@ module cht_mshr
     ((decision.kind == DEC_MISS_ALLOC) || (decision.kind == DEC_WAIT) ||
      (decision.kind == DEC_HIT_HOLD) || (decision.kind == DEC_ERR_HOLD)) |->
       free[decision.entry]);
+
+  // fill buffer slot releases owed to each entry by the commands that free its slot
+  // The data path frees a slot in command order, so with two owed the first is the last
+  // occupant's FILL, whose release clears the busy flag.
+  logic [MSHRS-1:0][1:0] fb_owed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fb_owed <= '0;
+    end else begin
+      for (int e = 0; e < MSHRS; e++) begin
+        fb_owed[e] <= fb_owed[e] + 2'(fill_release && (i_decide_pre.src_entry == mshr_idx_t'(e))) +
+            2'(o_mcmd_valid && o_mcmd.last && (o_mcmd.entry == mshr_idx_t'(e))) - 2'(fb_release[e]);
+      end
+    end
+  end
+
+  for (genvar e = 0; e < MSHRS; e++) begin : g_fb_check
+    a_fb_owed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!fb_release[e] || (fb_owed[e] != '0)) && (fb_owed[e] != 2'd3) &&
+        (!fb_busy[e] || (fb_owed[e] != '0)) && ((fb_owed[e] != 2'd2) || fb_busy[e]));
+  end
 
   // the due flags against a lookup of every entry's slot
   for (genvar e = 0; e < MSHRS; e++) begin : g_due_check

@@ -93,7 +93,8 @@ module cht_mshr_entry
     output target_ticket_t o_next_ticket,
     output logic           o_loading,
     output logic           o_release_request,
-    output logic           o_retried
+    output logic           o_retried,
+    output logic           o_fb_busy
 );
 
   localparam mshr_idx_t SELF = mshr_idx_t'(INDEX);
@@ -159,6 +160,8 @@ module cht_mshr_entry
   logic                            loading_nxt;
   logic                            retried_r;
   logic                            retried_nxt;
+  logic                            fb_busy_r;
+  logic                            fb_busy_nxt;
   logic                            empty_nxt;
 
   logic                            live;
@@ -203,6 +206,7 @@ module cht_mshr_entry
     wake_nxt       = wake_r;
     tail_nxt       = tail_r;
     retried_nxt    = retried_r;
+    fb_busy_nxt    = fb_busy_r;
     source_event   = 1'b0;
     serve_event    = 1'b0;
 
@@ -237,8 +241,14 @@ module cht_mshr_entry
     end
 
     // fill buffer and token release
+    // The first slot release after a FILL decision is that FILL's, since the data path frees the
+    // slot in command order, so it only clears the busy flag of the entry's next occupant.
     if (i_fb_release) begin
-      state_nxt = ST_RELEASE;
+      if (fb_busy_r) begin
+        fb_busy_nxt = 1'b0;
+      end else begin
+        state_nxt = ST_RELEASE;
+      end
     end
     if (i_release_grant) begin
       state_nxt = ST_FREE;
@@ -318,7 +328,8 @@ module cht_mshr_entry
     end
     if (i_dec_kind[DEC_FILL] || i_dec_kind[DEC_FILL_BYPASS]) begin
       if (on_source) begin
-        state_nxt   = ST_DRAIN;
+        state_nxt   = ST_FREE;
+        fb_busy_nxt = 1'b1;
         retried_nxt = 1'b0;
       end
     end
@@ -423,6 +434,7 @@ module cht_mshr_entry
       due_r        <= 1'b0;
       loading_r    <= 1'b0;
       retried_r    <= 1'b0;
+      fb_busy_r    <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       dirty_r      <= dirty_nxt;
@@ -439,6 +451,7 @@ module cht_mshr_entry
       due_r        <= due_nxt;
       loading_r    <= loading_nxt;
       retried_r    <= retried_nxt;
+      fb_busy_r    <= fb_busy_nxt;
     end
   end
 
@@ -497,8 +510,11 @@ module cht_mshr_entry
   assign o_held = state_r == ST_HELD;
 
   // tag pipeline and memory requests
-  assign o_ar_request = (state_r == ST_MISS) && !data_ready_r && !issued_r && !(|hazard_r);
-  assign o_fill_request = (state_r == ST_FILLQ) && !(|hazard_r);
+  // Memory data is the only write to the fill buffer slot that does not queue behind the last
+  // occupant's FILL, so the read and the FILL wait until that FILL has freed the slot.
+  assign o_ar_request = (state_r == ST_MISS) && !data_ready_r && !issued_r && !(|hazard_r) &&
+      !fb_busy_r;
+  assign o_fill_request = (state_r == ST_FILLQ) && !(|hazard_r) && !fb_busy_r;
   assign o_is_probe = state_r == ST_PROBE;
   assign o_replay_request = ((state_r == ST_WAIT) && wake_r && !issued_r) ||
       ((state_r == ST_PROBE) && !issued_r && i_walking);
@@ -515,6 +531,7 @@ module cht_mshr_entry
   assign o_next_ticket = next_ticket_r;
   assign o_retried = retried_r;
   assign o_loading = loading_r;
+  assign o_fb_busy = fb_busy_r;
 
 `ifndef SYNTHESIS
   a_dec_decode :
@@ -569,7 +586,16 @@ module cht_mshr_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill_done |-> (state_r == ST_MISS) && issued_r);
   a_fb_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fb_release |-> state_r == ST_DRAIN);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fb_release |-> (state_r == ST_DRAIN) || fb_busy_r);
+  a_fill_one_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    on_source && ((i_dec_nxt.kind == DEC_FILL) || (i_dec_nxt.kind == DEC_FILL_BYPASS)) |->
+      !fb_busy_r);
+  a_busy_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fb_busy_r |-> !o_ar_request && !o_fill_request && !i_ar_grant && !i_fill_grant &&
+      !i_fill_done);
   a_serve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_serve |-> o_serve_request);
   a_release :

@@ -452,6 +452,19 @@ module cht_mshr_offer
       (fill_dirty_r == i_dirty[fill_offer_r]) && (fill_retried_r == i_retried[fill_offer_r]));
   a_next_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> i_claim == $past(i_claim_nxt));
+  a_next_stale_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_pick_valid |=> i_stale[$past(
+      fill_pick
+  )] == $past(
+      fill_pick_stale
+  ));
+  a_next_stale_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_offer_valid_r && fill_ready[fill_offer_r] |=> i_stale[$past(
+      fill_offer_r
+  )] == $past(
+      fill_offer_stale
+  ));
   a_fill_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fill_valid |-> fill_line == i_line[fill_offer_r]);

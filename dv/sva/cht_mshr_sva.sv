@@ -65,11 +65,11 @@ module cht_mshr_sva
   seq_t       [           1:0][ORDER_SLOTS-1:0] pushed_r;
   seq_t       [           1:0][ORDER_SLOTS-1:0] pushed_nxt;
 
-  // writebacks without B, reads without data, entries draining their fill buffer slot
+  // writebacks without B, reads without data, fill buffer slot releases owed to each entry
   logic       [WB_ENTRIES-1:0]                  wb_out_r;
   line_addr_t [WB_ENTRIES-1:0]                  wb_line_r;
   logic       [     MSHRS-1:0]                  read_out_r;
-  logic       [     MSHRS-1:0]                  drain_r;
+  logic       [     MSHRS-1:0][            1:0] owed_r;
   logic                                         ar_wait_r;
 
   // decision decode
@@ -197,12 +197,14 @@ module cht_mshr_sva
     target_r <= target_nxt;
   end
 
-  // writeback, read and drain tracking
+  // writeback, read and slot release tracking
+  // A FILL decision frees its entry before the data path frees the slot, so the next occupant's
+  // last command can owe a second release behind it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wb_out_r   <= '0;
       read_out_r <= '0;
-      drain_r    <= '0;
+      owed_r     <= '0;
       ar_wait_r  <= 1'b0;
     end else begin
       ar_wait_r <= i_arvalid && !i_arready;
@@ -218,14 +220,12 @@ module cht_mshr_sva
       if (i_fill_done_valid) begin
         read_out_r[i_fill_done_entry] <= 1'b0;
       end
-      if (i_dec.valid && ((i_dec.kind == DEC_FILL) || (i_dec.kind == DEC_FILL_BYPASS))) begin
-        drain_r[i_dec.src_entry] <= 1'b1;
-      end
-      if (i_mcmd_valid && i_mcmd.last) begin
-        drain_r[i_mcmd.entry] <= 1'b1;
-      end
-      if (i_fb_release_valid) begin
-        drain_r[i_fb_release_entry] <= 1'b0;
+      for (int e = 0; e < MSHRS; e++) begin
+        owed_r[e] <= owed_r[e] +
+            2'(i_dec.valid && ((i_dec.kind == DEC_FILL) || (i_dec.kind == DEC_FILL_BYPASS)) &&
+               (i_dec.src_entry == mshr_idx_t'(e))) +
+            2'(i_mcmd_valid && i_mcmd.last && (i_mcmd.entry == mshr_idx_t'(e))) -
+            2'(i_fb_release_valid && (i_fb_release_entry == mshr_idx_t'(e)));
       end
     end
   end
@@ -267,14 +267,27 @@ module cht_mshr_sva
         (i_wb_line_valid[k] == wb_out_r[k]) && (!wb_out_r[k] || (i_wb_line[k] == wb_line_r[k])));
   end
 
-  // the data path reports a fill only for a read it received, and frees a fill buffer slot only
-  // after the command that last reads it
+  // The data path reports a fill only for a read it received, and frees a fill buffer slot only
+  // after a command that last reads it. One entry's releases are alike, so command order needs
+  // only the count.
   m_fill_after_read :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_fill_done_valid || read_out_r[i_fill_done_entry]);
   m_release_after_drain :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_fb_release_valid || drain_r[i_fb_release_entry]);
+      !i_fb_release_valid || (owed_r[i_fb_release_entry] != '0));
+
+  // at most two releases owed to an entry, the second only behind its last occupant's FILL
+  for (genvar e = 0; e < MSHRS; e++) begin : g_owed
+    a_owed_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[e] <= 2'd2);
+    a_no_read_while_owed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(i_arvalid && (i_arid[MSHR_BITS-1:0] == mshr_idx_t'(e)) && (owed_r[e] != '0)));
+    a_no_fill_while_owed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(i_fill_issue && (i_fill_op.entry == mshr_idx_t'(e)) && (owed_r[e] != '0)));
+  end
 
   // no two live entries hold one line
   for (genvar a = 0; a < MSHRS; a++) begin : g_line

@@ -186,7 +186,12 @@ module tb_cht_mshr;
   bit         e_woken           [      MSHRS];
   bit         e_replay_issued   [      MSHRS];
   int         e_wait_seq        [      MSHRS];
+  bit         e_fb_busy         [      MSHRS];
   int         wait_seq = 0;
+
+  // token release due from a FILL decision in the next cycle
+  int         fill_release_cycle = -1;
+  int         fill_release_entry = 0;
 
   // array contents as the stand-in pipeline sees them
   bit         cache             [line_addr_t];
@@ -280,6 +285,7 @@ module tb_cht_mshr;
   int          seen_wb_sets = 0;
   int          seen_wait_on_wait = 0;
   int          seen_rewait = 0;
+  int          seen_busy_holds = 0;
   int          peak_tokens = 0;
   int          random_fill_max = 40;
 
@@ -538,16 +544,21 @@ module tb_cht_mshr;
       e_fill_issued[le] = 1'b0;
       e_retried[le] = 1'b1;
     end else if (d.valid && op.op == OP_FILL) begin
+      // the FILL decision returns the token in the next cycle, and the slot stays busy for the
+      // entry's next occupant until the FILL's fill buffer release
       le = int'(op.entry);
       e_retried[le] = 1'b0;
-      e_state[le] = E_DRAIN;
+      free_entry(le);
+      e_fb_busy[le] = 1'b1;
+      fill_release_cycle = cycle + 1;
+      fill_release_entry = le;
       wake_line_waiters(le);
       if (d.kind == DEC_FILL) begin
         install(e_line[le]);
       end else if (op.fill_dirty) begin
         schedule_writeback(e_line[le]);
       end
-      release_events.push_back('{cycle + int'($urandom_range(6, 1)), op.entry, 1'b0});
+      release_events.push_back('{cycle + int'($urandom_range(12, 1)), op.entry, 1'b0});
     end
     unique case (op.op)
       OP_PROBE_OLD: begin
@@ -829,6 +840,9 @@ module tb_cht_mshr;
         fail($sformatf("AR for line %h while its writeback waits", line));
       end
     end
+    if (arvalid && e < MSHRS && e_fb_busy[e]) begin
+      fail($sformatf("AR offered for entry %0d before the last FILL freed its slot", e));
+    end
     if (arvalid && arready) begin
       if (arlen != 8'd1 || arsize != 3'd5 || arburst != 2'(BURST_INCR) || araddr[OFFSET_BITS-1:0] != '0) begin
         fail("AR attributes");
@@ -928,6 +942,7 @@ module tb_cht_mshr;
   task automatic step();
     event_t ev;
     bit     cleared;
+    bit     release_older[MSHRS];
 
     // data path and walker inputs
     fill_done_valid = 1'b0;
@@ -942,15 +957,21 @@ module tb_cht_mshr;
         break;
       end
     end
+    // the data path frees one entry's slot in command order, so only the oldest release of an
+    // entry may leave
     fb_release_valid = 1'b0;
     fb_release_entry = '0;
+    for (int e = 0; e < MSHRS; e++) begin
+      release_older[e] = 1'b0;
+    end
     for (int i = 0; i < release_events.size(); i++) begin
-      if (release_events[i].due <= cycle) begin
+      if (release_events[i].due <= cycle && !release_older[release_events[i].entry]) begin
         fb_release_valid = 1'b1;
         fb_release_entry = release_events[i].entry;
         release_events.delete(i);
         break;
       end
+      release_older[release_events[i].entry] = 1'b1;
     end
     for (int k = 0; k < WB_ENTRIES; k++) begin
       wb_line_valid[k] = tb_wb_valid[k];
@@ -1073,6 +1094,20 @@ module tb_cht_mshr;
     if (release_valid) begin
       check_release();
     end
+    if (fill_release_cycle == cycle &&
+        !(release_valid && int'(dut.release_entry_r) == fill_release_entry)) begin
+      fail($sformatf("token of entry %0d not released in the cycle after its FILL decision",
+                     fill_release_entry));
+    end
+    if (fill_valid && e_fb_busy[fill_op.entry]) begin
+      fail($sformatf("FILL offered for entry %0d before the last FILL freed its slot",
+                     fill_op.entry));
+    end
+    for (int e = 0; e < MSHRS; e++) begin
+      if (e_fb_busy[e] && e_state[e] == E_LINE && e_needs_read[e] && !e_ar_done[e]) begin
+        seen_busy_holds++;
+      end
+    end
 
     // effects of this cycle's data path inputs
     if (fill_done_valid) begin
@@ -1082,10 +1117,13 @@ module tb_cht_mshr;
       e_error[ev.entry] = fill_done_err;
     end
     if (fb_release_valid) begin
-      if (e_state[fb_release_entry] != E_DRAIN) begin
+      if (e_fb_busy[fb_release_entry]) begin
+        e_fb_busy[fb_release_entry] = 1'b0;
+      end else if (e_state[fb_release_entry] != E_DRAIN) begin
         fail("fill buffer release of an entry not draining");
+      end else begin
+        free_entry(int'(fb_release_entry));
       end
-      free_entry(int'(fb_release_entry));
     end
     cleared = wb_clr_valid;
     if (cleared) begin
@@ -1680,6 +1718,7 @@ module tb_cht_mshr;
     $display("walks %0d fill errors %0d writebacks %0d waits on waits %0d waits again %0d",
              seen_walks, seen_fill_errors, seen_wb_sets, seen_wait_on_wait, seen_rewait);
     $display("retried FILLs issued %0d", seen_retried_fills);
+    $display("entry cycles held behind a busy fill buffer slot %0d", seen_busy_holds);
     for (dec_e k = DEC_HIT; k <= DEC_FILL_RETRY; k = dec_e'(int'(k) + 1)) begin
       $display("  %-16s %0d", k.name(), seen_dec.exists(k) ? seen_dec[k] : 0);
       if (count > 0 && k != DEC_WALK && !seen_dec.exists(k)) begin
@@ -1695,7 +1734,8 @@ module tb_cht_mshr;
     if (count > 0 && !$test$plusargs(
             "sparse"
         ) && (seen_walks == 0 || seen_fill_errors == 0 || seen_wb_sets == 0 ||
-              seen_wait_on_wait == 0 || seen_rewait == 0 || seen_retried_fills == 0)) begin
+              seen_wait_on_wait == 0 || seen_rewait == 0 || seen_retried_fills == 0 ||
+              seen_busy_holds == 0)) begin
       fail("stimulus missed a case");
     end
     if (errors != 0 || responses != admitted) begin
