@@ -150,9 +150,9 @@ token, its ID has an entry in the order table or a free one in its domain's part
 arrived. A domain has ``MSHR_QUOTA - MSHR_IN_USE`` tokens, or none when that is negative. A request that hits or joins
 another request's miss returns its token when its lookup completes. A request that takes an MSHR entry holds its token
 until the entry is released. A miss releases its entry when its FILL is decided in the tag pipeline, which follows the
-responses of every request that joined it, so its token comes back some cycles after its response and before the line
-is written to the data array. Admission also needs resources that all
-domains share: a free MSHR entry overall and space in the R queue (reads) or B queue (writes).
+responses of every request that joined it, so its token comes back some cycles after its response and before the line is
+written to the data array. Admission also needs resources that all domains share: a free MSHR entry overall and space in
+the R queue (reads) or B queue (writes).
 
 Admission is round-robin over the domains in index order, with the queues of erroneous requests last, and each domain
 has a turn of up to ``WEIGHT`` admissions (a weight of 0 counts as 1). A domain keeps its turn while it has a ready
