@@ -159,6 +159,14 @@ Test                            Stimulus                                 Checks
 ``random_ready``                random traffic with throttled valids and the same, in every cycle of the run
                                 readies, erroneous requests and a domain
                                 with one MSHR token
+``random_write_races``          random traffic with 30% of the legal     every read against the orders that the
+                                requests aimed at lines with writes of   racing writes allow, a whole-line read
+                                other IDs outstanding, whole-line,       of every raced line after the traffic,
+                                partial and narrow, from the same and    races of each kind seen
+                                other domains, with way partitions and
+                                a domain without ways
+``random_write_races_hot``      the same with 50% of the requests on 64  the same
+                                lines and slow memory
 ``walk_moved_line_owner``       lines of one domain in the lower half of every line that another domain's miss
                                 the ways, read or partly written by a    moved during the walk still owned by the
                                 domain with the upper half right after   first domain and in its ways,

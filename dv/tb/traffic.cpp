@@ -1,6 +1,6 @@
 #include "traffic.h"
 
-#include <unordered_set>
+#include <algorithm>
 
 namespace cht {
 
@@ -22,8 +22,70 @@ uint64_t Traffic::pick_line() {
   return pool[b_.h.rand_range(0, pool.size() - 1)];
 }
 
+int Traffic::other_writes(const LineUse& u, uint8_t id) {
+  int n = 0;
+  for (auto& w : u.writes)
+    if (w.id != id) n++;
+  return n;
+}
+
+// a line with writes of other IDs outstanding, from a few draws
+bool Traffic::pick_race(uint8_t id, uint64_t& line) {
+  Harness& h = b_.h;
+  for (int tries = 0; tries < 8 && !written_.empty(); tries++) {
+    uint64_t candidate = written_[h.rand_range(0, written_.size() - 1)];
+    if (other_writes(use_.at(candidate), id) > 0) {
+      line = candidate;
+      return true;
+    }
+  }
+  return false;
+}
+
+void Traffic::add_write(uint64_t line, LineUse& u, const PendingWrite& w) {
+  if (u.writes.empty()) {
+    u.slot = written_.size();
+    written_.push_back(line);
+  }
+  u.writes.push_back(w);
+}
+
+void Traffic::remove_write(uint64_t line, LineUse& u, int token) {
+  auto it = std::find_if(u.writes.begin(), u.writes.end(), [token](const PendingWrite& w) { return w.token == token; });
+  if (it == u.writes.end()) return;
+  u.writes.erase(it);
+  if (!u.writes.empty()) return;
+
+  // swap the last written line into the freed slot
+  uint64_t moved = written_.back();
+  written_[u.slot] = moved;
+  written_.pop_back();
+  if (moved != line) use_.at(moved).slot = u.slot;
+}
+
+void Traffic::count_race(const LineUse& u, const PendingWrite& w, bool full) {
+  bool same = false, other = false, overlap = false;
+  for (auto& x : u.writes) {
+    if (x.id == w.id) continue;
+    if (x.domain == w.domain)
+      same = true;
+    else
+      other = true;
+    if (x.mask & w.mask) overlap = true;
+  }
+  races_.writes++;
+  if (full)
+    races_.full++;
+  else
+    races_.partial++;
+  if (same) races_.same_domain++;
+  if (other) races_.other_domain++;
+  if (overlap) races_.overlapping++;
+}
+
 void Traffic::forget_outstanding() {
   use_.clear();
+  written_.clear();
   settle_start_ = NOT_SETTLING;
   epoch_++;
 }
@@ -65,36 +127,38 @@ void Traffic::issue_one(Requester& r) {
     return;
   }
 
-  // legal request; writes keep one ID per line
+  // legal request; writes keep one ID per line unless aimed at a race
   uint64_t line = pick_line();
-  if (write) {
+  bool race = false;
+  if (k_.p_race > 0 && h.urand() < k_.p_race) {
+    race = pick_race(id, line);
+    if (!race) races_.missed++;
+  }
+  if (write && !race) {
     for (int tries = 0; tries < 8; tries++) {
       auto it = use_.find(line);
-      if (it == use_.end() || it->second.writes == 0 || it->second.write_id == id) break;
+      if (it == use_.end() || other_writes(it->second, id) == 0) break;
       line = pick_line();
     }
     auto it = use_.find(line);
-    if (it != use_.end() && it->second.writes > 0 && it->second.write_id != id) write = false;
+    if (it != use_.end() && other_writes(it->second, id) > 0) write = false;
   }
   LineUse& u = use_[line];
-  if (write) {
-    u.writes++;
-    u.write_id = id;
-  } else {
-    u.reads++;
-  }
-  auto done = [this, line, write, ep](const Txn&) {
+  if (!write) u.reads++;
+  int token = issued_;
+  auto done = [this, line, write, token, ep](const Txn&) {
     if (ep != epoch_) return;
     completed_++;
     since_scan_++;
     auto it = use_.find(line);
     if (it == use_.end()) return;
     if (write)
-      it->second.writes--;
+      remove_write(line, it->second, token);
     else
       it->second.reads--;
-    if (it->second.writes == 0 && it->second.reads == 0) use_.erase(it);
+    if (it->second.writes.empty() && it->second.reads == 0) use_.erase(it);
   };
+  if (race && raced_seen_.insert(line).second) raced_lines_.push_back(line);
 
   uint64_t addr = line << 6;
   uint8_t len = 1, size = 5, burst = BURST_INCR;
@@ -110,6 +174,7 @@ void Traffic::issue_one(Requester& r) {
     addr |= h.rand_range(0, 31);  // low bits are free on a two-beat INCR
   }
   if (!write) {
+    if (race) races_.reads++;
     r.issue_read(addr, id, dom, len, size, burst, lock, done);
     return;
   }
@@ -130,6 +195,19 @@ void Traffic::issue_one(Requester& r) {
       s[size_t(i)] = uint32_t(h.rng()) & uint32_t(h.rng());
     }
   }
+
+  // bytes written, for the race counts
+  Txn shape_of;
+  shape_of.write = true;
+  shape_of.addr = addr;
+  shape_of.len = len;
+  shape_of.size = size;
+  shape_of.burst = burst;
+  shape_of.wdata = d;
+  shape_of.wstrb = s;
+  PendingWrite w{token, id, dom, write_bytes(shape_of).mask};
+  if (race) count_race(u, w, full);
+  add_write(line, u, w);
   r.issue_write(addr, id, dom, d, s, len, size, burst, lock, done);
 }
 

@@ -443,3 +443,75 @@ CHT_TEST(random_errors_second_seed) {
   other.seed = ctx.seed + 1000;
   return random_errors_run(other);
 }
+
+// Writes and reads aimed at lines with writes of other IDs outstanding, from the requester's own
+// domain and from others. Each read is checked against every order of the racing writes, and a
+// whole-line read of every raced line at the end checks the value the races left.
+static int write_races_run(Bench& b, Traffic& t) {
+  Harness& h = b.h;
+  t.run();
+  h.drain();
+  Requester& r = h.requester(0);
+  for (uint64_t line : t.raced_lines()) r.read_line(line, uint8_t(h.rand_range(r.id_lo(), r.id_hi())), r.domain());
+  h.drain();
+
+  const RaceStats& s = t.races();
+  fprintf(stderr,
+          "%d racing writes (%d full, %d partial, %d meeting their own domain, %d another, %d overlapping), %d racing "
+          "reads, %d not placed, %zu lines read back\n",
+          s.writes, s.full, s.partial, s.same_domain, s.other_domain, s.overlapping, s.reads,
+          s.missed, t.raced_lines().size());
+  if (s.full == 0) h.fail("no whole-line write raced a write of another ID");
+  if (s.partial == 0) h.fail("no partial write raced a write of another ID");
+  if (s.same_domain == 0) h.fail("no write raced a write of another ID in its own domain");
+  if (s.other_domain == 0) h.fail("no write raced a write of another domain");
+  if (s.overlapping == 0) h.fail("no racing writes shared a byte");
+  if (s.reads == 0) h.fail("no read raced writes of other IDs");
+  if (b.m.reads_with_choice() == 0) h.fail("no read had more than one allowed value");
+  return b.finish();
+}
+
+// racing writes under backpressure, with way partitions and a domain that does not allocate
+CHT_TEST(random_write_races) {
+  Bench b(ctx);
+  Harness& h = b.h;
+  add_requesters(h, 4, 8);
+  b.start();
+  backpressure(h);
+  partition(h);
+  TrafficKnobs k;
+  k.total = scaled(ctx, 12000);
+  k.pool_lines = 2000;
+  k.hot_lines = 32;
+  k.hot_frac = 0.4;
+  k.p_write = 0.5;
+  k.p_race = 0.3;
+  k.p_other_domain = 0.2;
+  k.scan_every = 4000;
+  Traffic t(b, k);
+  return write_races_run(b, t);
+}
+
+// racing writes on a few hot lines with slow memory, so many races meet a miss or an eviction in flight
+CHT_TEST(random_write_races_hot) {
+  Bench b(ctx);
+  Harness& h = b.h;
+  add_requesters(h, 4, 12);
+  b.start();
+  backpressure(h);
+  partition(h);
+  h.dram.knobs.interleave = false;
+  h.dram.knobs.read_lat_min = 60;
+  h.dram.knobs.read_lat_max = 300;
+  TrafficKnobs k;
+  k.total = scaled(ctx, 6000);
+  k.pool_lines = 64;
+  k.hot_lines = 8;
+  k.hot_frac = 0.5;
+  k.p_write = 0.6;
+  k.p_full = 0.5;
+  k.p_race = 0.5;
+  k.p_other_domain = 0.3;
+  Traffic t(b, k);
+  return write_races_run(b, t);
+}
