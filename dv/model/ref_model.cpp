@@ -54,6 +54,8 @@ std::string hex_beat(const Beat& l) {
   return s;
 }
 constexpr uint64_t NEVER = UINT64_MAX;
+// most racing writes whose values on the way are kept for writebacks
+constexpr size_t MAX_ORDERED_WRITES = 10;
 }  // namespace
 
 RefModel::RefModel(Harness& h)
@@ -272,6 +274,30 @@ void RefModel::try_collapse(uint64_t line, LineState& ls) {
       }
       if (value >= 0)
         for (auto& f : finals) f[size_t(k)] = uint8_t(value);
+    }
+
+    // The line passed through the values of every order on the way, and a victim may carry any of them.
+    // A set of writes is reached by adding a write whose predecessors it holds and that none of it follows.
+    if (el.size() <= MAX_ORDERED_WRITES) {
+      size_t n = el.size();
+      std::vector<std::vector<Line>> reached(size_t(1) << n);
+      reached[0] = ls.base;
+      for (size_t done = 1; done + 1 < reached.size(); done++) {
+        for (size_t w = 0; w < n; w++) {
+          size_t rest = done & ~(size_t(1) << w);
+          if (rest == done || reached[rest].empty()) continue;
+          bool fits = true;
+          for (size_t x = 0; x < n && fits; x++) {
+            bool in_rest = (rest >> x) & 1;
+            if ((before[w].has(x) && !in_rest) || (in_rest && before[x].has(w))) fits = false;
+          }
+          if (!fits) continue;
+          for (auto& v : reached[rest]) reached[done].push_back(apply_write(v, el[w]->w));
+        }
+        std::sort(reached[done].begin(), reached[done].end());
+        reached[done].erase(std::unique(reached[done].begin(), reached[done].end()), reached[done].end());
+        ls.held.insert(ls.held.end(), reached[done].begin(), reached[done].end());
+      }
     }
     ls.held.insert(ls.held.end(), ls.base.begin(), ls.base.end());
     std::sort(finals.begin(), finals.end());

@@ -457,10 +457,10 @@ static int write_races_run(Bench& b, Traffic& t) {
 
   const RaceStats& s = t.races();
   fprintf(stderr,
-          "%d racing writes (%d full, %d partial, %d meeting their own domain, %d another, %d overlapping), %d racing "
-          "reads, %d not placed, %zu lines read back\n",
-          s.writes, s.full, s.partial, s.same_domain, s.other_domain, s.overlapping, s.reads,
-          s.missed, t.raced_lines().size());
+          "%d writes and %d reads aimed at writes of other IDs (writes %d whole-line, %d partial, %d meeting their own "
+          "domain, %d another, %d overlapping), %d not placed, %zu lines read back\n",
+          s.writes, s.reads, s.full, s.partial, s.same_domain, s.other_domain, s.overlapping, s.missed,
+          t.raced_lines().size());
   if (s.full == 0) h.fail("no whole-line write raced a write of another ID");
   if (s.partial == 0) h.fail("no partial write raced a write of another ID");
   if (s.same_domain == 0) h.fail("no write raced a write of another ID in its own domain");
