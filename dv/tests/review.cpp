@@ -724,9 +724,12 @@ CHT_TEST(quota_rewrite_full_misses) {
         Requester& r = *rq[size_t(d)];
         if (r.queued() > 2) continue;
         uint64_t l = next[size_t(d)]++;
-        // domain 0 alone uses ID bucket 15: its requests wait unadmitted under quota 0, and the
-        // port holds a same-bucket request of another domain behind them
-        r.read_line(l, uint8_t(r.id_lo() + (d == 0 ? 15 : l % 15)), r.domain());
+        // Domain 0 alone uses ID bucket 15: its requests wait unadmitted under quota 0, and the
+        // port holds a same-bucket request of another domain behind them. Domain 1 keeps to the four
+        // IDs its order table partition holds, so that its misses can stack on them and use the
+        // raised quota. With a new ID per request it would stay at ORDER_IDS entries.
+        uint8_t id = uint8_t(d == 0 ? 15 : (d == 1 ? l % 4 : l % 15));
+        r.read_line(l, uint8_t(r.id_lo() + id), r.domain());
       }
     };
     auto run = [&](int cycles) {
