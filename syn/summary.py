@@ -96,7 +96,8 @@ def main():
         modules = read_stat(args.stat)
         total, macros = count(modules, TOP)
         buffer = read_keys(args.buffer, ["cells_before", "cells", "macros"])
-        timing = [read_keys(path, ["worst_slack", "worst_hold_slack", "tns"]) for path in args.timing]
+        timing = [read_keys(path, ["worst_slack", "worst_hold_slack", "tns", "ports_without_delay",
+                                   "unconstrained_endpoints"]) for path in args.timing]
 
         # both tools must count the same synthesized netlist
         if buffer["cells_before"] != total or buffer["macros"] != macros:
@@ -132,6 +133,13 @@ def main():
         if timing[1][key] < 0:
             print(f"{args.build:8} buffered   negative {name} slack")
             status = 1
+    # a port or endpoint left untimed fails either step, since its slack is not in the figures
+    for step, report in (("synthesis", timing[0]), ("buffered", timing[1])):
+        for key, name in (("ports_without_delay", "ports without both delays"),
+                          ("unconstrained_endpoints", "unconstrained endpoints")):
+            if report[key]:
+                print(f"{args.build:8} {step:10} {report[key]:.0f} {name}")
+                status = 1
     glue = total - sum(units.values())
     for unit in UNITS + ["top level"]:
         cells = glue if unit == "top level" else units[unit]

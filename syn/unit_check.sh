@@ -3,8 +3,9 @@
 # Synthesizes one unit of the 256 KiB build from syn/pnr/config.mk (the layout's own synthesis)
 # and times it against syn/pnr/unit.sdc before placement: a quick check of the cell budget and of
 # the unit's port budgets before a layout is started. Prints cells and slack; fails when the
-# unit is over 40,000 cells or a report is missing. Negative slack is printed, not failed, since
-# wires are not yet known.
+# unit is over 40,000 cells, a port lacks a minimum or maximum delay, an endpoint is
+# unconstrained or a report is missing. Negative slack is printed, not failed, since wires are
+# not yet known.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
@@ -28,7 +29,7 @@ CHT_ROOT=$root CHT_NETLIST=$netlist CHT_UNIT=$unit CHT_REPORT=$work/unit.rpt \
   openroad -no_init -exit syn/unit_sta.tcl > "$work/sta.log" 2>&1 ||
   { tail -20 "$work/sta.log"; echo "timing failed for $unit" >&2; exit 1; }
 
-for key in cells worst_slack worst_hold_slack tns; do
+for key in cells worst_slack worst_hold_slack tns ports_without_delay unconstrained_endpoints; do
   grep -q "^$key " "$work/unit.rpt" || { echo "no $key in $work/unit.rpt" >&2; exit 1; }
 done
 # worst slack per failing endpoint group (bus indices and register suffixes folded)
@@ -41,3 +42,7 @@ cells=$(awk '$1 == "cells" {print $2}' "$work/unit.rpt")
 echo "$unit: $(tr '\n' ' ' < "$work/unit.rpt")(paths in $work/sta.log)"
 cat "$work/endpoints.txt"
 [ "$cells" -le 40000 ] || { echo "$unit: $cells cells, over the 40,000 budget" >&2; exit 1; }
+for key in ports_without_delay unconstrained_endpoints; do
+  count=$(awk -v key=$key '$1 == key {print $2}' "$work/unit.rpt")
+  [ "$count" = 0 ] || { echo "$unit: $key $count (listed in $work/sta.log)" >&2; exit 1; }
+done

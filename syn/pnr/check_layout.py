@@ -4,6 +4,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = {"max": "setup", "min": "hold"}
+GAPS = {"ports_without_delay": "ports without both delays", "unconstrained_endpoints": "unconstrained endpoints"}
 
 
 def read(path, failures):
@@ -32,8 +33,8 @@ def signoff(text, failures):
     values = {}
     for line in text.splitlines():
         fields = line.split()
-        if len(fields) == 2 and fields[0] == "unrouted_nets" and fields[1].isdigit():
-            values["unrouted"] = int(fields[1])
+        if len(fields) == 2 and fields[0] in ("unrouted_nets", *GAPS) and fields[1].isdigit():
+            values[fields[0]] = int(fields[1])
         elif len(fields) == 4 and fields[0] == "slack" and fields[1] in CORNERS and fields[2] in CHECKS:
             try:
                 values[(fields[1], CHECKS[fields[2]])] = float(fields[3])
@@ -67,10 +68,15 @@ def main():
     signoff_report = read(reports / "6_signoff.rpt", failures)
     if signoff_report is not None:
         values = signoff(signoff_report, failures)
-        if "unrouted" not in values:
+        if "unrouted_nets" not in values:
             failures.append("unrouted net count missing from 6_signoff.rpt")
-        elif values["unrouted"]:
-            failures.append(f"{values['unrouted']} unrouted nets")
+        elif values["unrouted_nets"]:
+            failures.append(f"{values['unrouted_nets']} unrouted nets")
+        for key, name in GAPS.items():
+            if key not in values:
+                failures.append(f"count of {name} missing from 6_signoff.rpt")
+            elif values[key]:
+                failures.append(f"{values[key]} {name}")
         for corner in CORNERS:
             for check in CHECKS.values():
                 slack = values.get((corner, check))
@@ -102,7 +108,9 @@ def main():
         f"cells {show(cells)}",
         f"macros {show(macros)}",
         f"drc {show(drc)}",
-        f"unrouted {show(values.get('unrouted'))}",
+        f"unrouted {show(values.get('unrouted_nets'))}",
+        f"unconstrained_ports {show(values.get('ports_without_delay'))}",
+        f"unconstrained_endpoints {show(values.get('unconstrained_endpoints'))}",
     ]
     for corner in CORNERS:
         for check in CHECKS.values():

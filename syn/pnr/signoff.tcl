@@ -1,3 +1,4 @@
+source [file dirname [info script]]/../constraint_check.tcl
 set signoff [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
 # nets with two or more pins and no wire
@@ -20,6 +21,7 @@ foreach corner $::env(CORNERS) {
     puts $signoff "slack $corner $check $slack"
   }
 }
+constraint_check $signoff $::env(RESULTS_DIR)/6_constraints.sdc
 close $signoff
 
 set paths $::env(REPORTS_DIR)/6_signoff_paths.rpt
@@ -30,6 +32,7 @@ foreach corner $::env(CORNERS) {
   close $out
   report_checks -scenes $corner -path_delay max -group_path_count 20 -format summary >> $paths
   report_checks -scenes $corner -path_delay min -group_path_count 20 -format summary >> $paths
+  report_checks -scenes $corner -from [get_ports i_rst_n] -path_delay min_max -format summary >> $paths
 }
 
 # Clock tree insertion delay per corner. It is a record only, so a failure to report is written

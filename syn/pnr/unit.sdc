@@ -4,7 +4,8 @@ create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
 set unit $::env(CHT_UNIT)
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-set chip_inputs [get_ports -quiet {i_s_* i_m_* i_apb_* i_trng_*}]
+# the synchronous reset comes from the port of the slice, so it has the budget of the other slice inputs
+set chip_inputs [get_ports -quiet {i_rst_n i_s_* i_m_* i_apb_* i_trng_*}]
 set chip_outputs [get_ports -quiet {o_s_* o_m_* o_apb_* o_trng_* o_irq}]
 
 # In the slice every unit hangs on one balanced clock tree, so a neighbouring unit launches and

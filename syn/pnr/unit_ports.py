@@ -14,8 +14,8 @@ from pathlib import Path
 
 UNITS = ("cht_up_port", "cht_tag_pipe", "cht_mshr", "cht_data_path", "cht_salt_mgr", "cht_apb_regs")
 MACROS = ("fakeram7_256x256", "fakeram7_64x256", "fakeregfile_32x46", "fakeregfile_64x64", "fakeregfile_128x64")
-CHIP_PREFIXES = ("i_s_", "i_m_", "i_apb_", "i_trng_", "o_s_", "o_m_", "o_apb_", "o_trng_", "o_irq")
-IGNORED = ("i_clk", "i_rst_n")
+CHIP_PREFIXES = ("i_rst_n", "i_s_", "i_m_", "i_apb_", "i_trng_", "o_s_", "o_m_", "o_apb_", "o_trng_", "o_irq")
+IGNORED = ("i_clk",)
 
 # share of the period for a register's clock-to-output or setup and the wire to the other unit
 REGISTER_SHARE = 0.2
