@@ -56,7 +56,7 @@ WRAP      1      5       32-byte aligned                           half ``addr[5
 
 A read beat carries its whole 32-byte half of the line on all 256 bits, whatever AxSIZE is. A write beat writes the bytes
 of its half whose WSTRB bits are set. WSTRB is used as given, so a master issuing a narrow write must set only the
-strobes of its bytes.
+strobes of its bytes. A write hit makes its line dirty even when no strobe is set.
 
 Every other request is erroneous: a FIXED burst, WRAP with AxLEN 0, AxLEN above 1, AxLEN 1 with AxSIZE below 5, INCR of
 two beats starting in the upper half, and a domain at or above ``DOMAINS``. An erroneous request touches neither the
@@ -151,8 +151,8 @@ arrived. A domain has ``MSHR_QUOTA - MSHR_IN_USE`` tokens, or none when that is 
 another request's miss returns its token when its lookup completes. A request that takes an MSHR entry holds its token
 until the entry is released. A miss releases its entry when its FILL is decided in the tag pipeline, which follows the
 responses of every request that joined it, so its token comes back some cycles after its response and before the line is
-written to the data array. Admission also needs resources that all domains share: a free MSHR entry overall and space in
-the R queue (reads) or B queue (writes).
+written to the data array. A failed fill has no FILL. Its entry is released after its last response. Admission also
+needs resources that all domains share: a free MSHR entry overall and space in the R queue (reads) or B queue (writes).
 
 Admission is round-robin over the domains in index order, with the queues of erroneous requests last, and each domain
 has a turn of up to ``WEIGHT`` admissions (a weight of 0 counts as 1). A domain keeps its turn while it has a ready
@@ -192,8 +192,9 @@ queue entry, W order place or slot freed in a cycle can be taken from the next. 
 entries and response space act on the channels only by keeping requests in their queues.
 
 AXI4 has no flow control per domain, so a request whose queue is full holds its channel for every domain until the queue
-drains. Requesters are expected to bound their outstanding requests, as cores do. The isolation figures in the README
-are measured under that assumption. For the same reason, domains that share the AR channel and keep more requests
+drains. Requesters are expected to bound their outstanding requests, as cores do. The isolation figures hold while every
+domain keeps at most ``MSHR_QUOTA`` + 4 requests outstanding, reads and writes together, under at most ``ORDER_IDS`` IDs
+in each direction. For the same reason, domains that share the AR channel and keep more requests
 outstanding than their queues hold are not always ready, and their admissions follow the channel's order rather than
 their weights.
 
@@ -242,8 +243,8 @@ every strobe set allocates without reading memory. The block never has a read an
 downstream at once, and never two writes of one line, so memory may order reads and writes freely.
 
 A line fill answered with SLVERR or DECERR on either beat fails (see Responses). When a writeback is answered with
-SLVERR or DECERR, its address is captured in ``WB_ERR_ADDR`` if ``IRQ_STATUS.WB_ERROR`` was clear, and ``WB_ERROR`` is
-set.
+SLVERR or DECERR, ``IRQ_STATUS.WB_ERROR`` is set at the edge of the failing B handshake, and the writeback's address is
+captured in ``WB_ERR_ADDR`` when ``WB_ERROR`` is clear or is cleared in that cycle.
 
 TRNG port
 ---------
@@ -268,7 +269,9 @@ A line address ``A`` (bits 47:6 of the byte address) is ``{tag, index}`` with ``
 Line ``A`` can sit in bank ``i`` only at set ``H(tag, ks[i]) ^ salt_right[i] ^ index``, with the salts of the epoch it
 was installed in. ``H`` and the key stream ``ks`` are defined in :doc:`microarchitecture` (section Salted placement).
 A miss installs the line in one of the R candidates, chosen by the candidate-choice LFSR, within the ways its domain may
-use. Inside a set the lowest-numbered invalid way is used first, otherwise tree-PLRU chooses.
+use. Inside a set the lowest-numbered invalid way is used first, otherwise tree-PLRU chooses. Under a way mask or at a cap,
+tree-PLRU walks from the root and at each node takes the half it points to, or the other half when that one holds no
+eligible way.
 
 Domains
 -------
@@ -303,7 +306,7 @@ lookup pipeline to drain (a few cycles), switches to the new salts and starts a 
 ``STATUS.WALKING`` is 1. Lines installed under the old salts stay readable during the walk: a miss under the new salts
 looks up the old candidates before reading memory and moves a line it finds. The walk writes back dirty old lines and
 invalidates clean ones. When it ends, ``IRQ_STATUS.REKEY_DONE`` is set and ``STATUS.REKEY_BUSY`` clears. A read hit may
-take longer than 8 cycles during a re-key. Every request completes with the same data as without a re-key.
+take longer than 9 cycles during a re-key. Every request completes with the same data as without a re-key.
 
 The re-key takes ``3R + 1`` TRNG words, more when a zero ``salt_left`` or seed is drawn again, and about ``TAG_BITS``
 cycles to compute the key streams. The pipeline then stops admitting for the few cycles it takes to drain, and again
@@ -373,7 +376,7 @@ salts cannot be read.
    * - 0x108 + 0x20 d
      - MSHR_QUOTA
      - RW
-     - entries, reset ``MSHRS / DOMAINS``; refused if the quotas would sum above ``MSHRS``
+     - [log2(MSHRS):0] entries, reset ``MSHRS / DOMAINS``; refused if the quotas would sum above ``MSHRS``
    * - 0x10C + 0x20 d
      - WEIGHT
      - RW
@@ -393,7 +396,7 @@ salts cannot be read.
    * - 0x11C + 0x20 d
      - MSHR_IN_USE
      - RO
-     - entries held by domain d
+     - [log2(MSHRS):0] entries held by domain d
 
 Per-domain registers exist for ``d < DOMAINS``. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
 Configuration written under traffic applies to requests decided from the second cycle after the write's access phase.

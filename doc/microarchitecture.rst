@@ -77,8 +77,9 @@ Salts are drawn from the TRNG port in this order, for each bank ``i = 0 .. R-1``
 both of its words are drawn again. The candidate-choice LFSR seed follows as one word, and a zero seed is drawn again.
 
 The candidate-choice LFSR is a 32-bit Galois LFSR with polynomial ``x^32 + x^22 + x^2 + x + 1``. One step is
-``s = s[0] ? (s >> 1) ^ 32'h80200003 : s >> 1``. Each FILL decision advances it by 8 steps, and the chosen bank is the
-low ``log2(R)`` bits of the new state (bank 0 when R is 1).
+``s = s[0] ? (s >> 1) ^ 32'h80200003 : s >> 1``. Every FILL that is not retried advances it by 8 steps, including one that
+installs nothing (FILL_BYPASS). A failed fill has no FILL and leaves it unchanged. The chosen bank is the low
+``log2(R)`` bits of the new state (bank 0 when R is 1).
 
 Upstream port
 -------------
@@ -1053,8 +1054,9 @@ pairs the and-or terms of the two groups in no fixed order. A logic band 160 um 
 and the ports, runs across the middle of the die with four rows of each column below it and four above, and the rows
 are split so that the fewest read tree gates take inputs from both halves. The unit's cells fill about 5 % of the space
 between the macros and are placed at a target density of 0.30, without the placer's routability mode, whose estimate
-halfway through placement was far above what the global router later found. Every other unit is placed on a die sized
-for 40 % utilization by the macro placer.
+halfway through placement was far above what the global router later found. Every other unit is placed by the macro
+placer on a die sized for 40 % utilization, except ``cht_up_port``, whose die is sized for 25 % so that its 28
+register-file macros and their halos leave room for the cells.
 
 A unit passes when every net is routed, the detailed router leaves no DRC violation, and neither corner has negative
 setup or hold slack. ``syn/pnr/check_layout.py`` reads these figures from the flow's reports and fails on a violation,

@@ -60,8 +60,9 @@
 #define CHT_LLC_WB_ERR_ADDR_HI_MASK 0x0000FFFFu
 
 /*
- * Field widths below are those of the 16-way, 32-MSHR, 2 MiB build. WAY_MASK has one bit per way and
- * OCC_CAP and OCCUPANCY hold a line count up to the capacity in lines, so smaller builds use fewer bits.
+ * Field widths below are those of the 16-way, 32-MSHR, 2 MiB build. WAY_MASK has one bit per way,
+ * OCC_CAP and OCCUPANCY hold a line count up to the capacity in lines, and MSHR_QUOTA and MSHR_IN_USE
+ * hold a count up to MSHRS, so smaller builds use fewer bits.
  */
 #define CHT_LLC_WAY_MASK_MASK       0x0000FFFFu
 #define CHT_LLC_OCC_CAP_MASK        0x0000FFFFu
