@@ -1024,7 +1024,7 @@ which ``syn/pnr/unit.sdc`` reads, and ``make pnr`` and ``make unit-check`` run i
 Class     Ports                                      Input,     Output,    Input,     Output,
                                                      maximum    maximum    minimum    minimum
 ========= ========================================== ========== ========== ========== ==========
-slice     AXI4, APB3, TRNG and IRQ                   625 ps     625 ps     104 ps     104 ps
+slice     AXI4, APB3, TRNG, IRQ and ``i_rst_n``      625 ps     625 ps     104 ps     104 ps
 register  launched or captured straight by a         417 ps     417 ps     50 ps      -50 ps
           register or RAM of the neighbouring unit
 rest      launched or captured straight by a         1,666 ps   1,666 ps   50 ps      -50 ps
@@ -1058,8 +1058,8 @@ halfway through placement was far above what the global router later found. Ever
 placer on a die sized for 40 % utilization, except ``cht_up_port``, whose die is sized for 25 % so that its 28
 register-file macros and their halos leave room for the cells.
 
-A unit passes when every net is routed, the detailed router leaves no DRC violation, and neither corner has negative
-setup or hold slack. ``syn/pnr/check_layout.py`` reads these figures from the flow's reports and fails on a violation,
+A unit passes when every net is routed, the detailed router leaves no DRC violation, neither corner has negative
+setup or hold slack, and every port and endpoint is timed. ``syn/pnr/check_layout.py`` reads these figures from the flow's reports and fails on a violation,
 on a missing report or section, and on a line it cannot parse. ``syn/run_pnr.sh`` runs at most two units at once
 (``CHT_PNR_PARALLEL``, ``NUM_CORES`` each) and takes the units to lay out as arguments or from ``CHT_PNR_UNITS``, and
 otherwise lays out all six.

@@ -420,13 +420,22 @@ a one-time check. The offers were later driven from flops, which gave the offer 
 not connect, so the check no longer applies to this revision's files and the offer change rests on the MSHR file's
 assertions and proofs.
 
+Timing checks
+-------------
+
+``make synth``, ``make unit-check`` and ``make pnr`` time every port, ``i_rst_n`` included, and check what they time
+with ``syn/constraint_check.tcl``. Each fails when a data port lacks a minimum or a maximum delay for either edge, or
+when an endpoint is reached by no constrained path (OpenSTA ``check_setup``). The log names every such port and
+endpoint, and gives the paths from ``i_rst_n`` on their own. ``make synth`` checks both the synthesized and the buffered
+netlist, ``make unit-check`` the buffered unit, and ``make pnr`` the routed unit in its sign-off report.
+
 Unit checks
 -----------
 
 ``make unit-check UNIT=name`` (``syn/unit_check.sh``) synthesizes one unit of the 256 KiB build with the layout's own
 configuration and times the netlist against ``syn/pnr/unit.sdc`` after buffering, before placement. It prints the unit's
 cells, worst setup and hold slack and the worst slack of every failing group of endpoints, and it fails above 40,000
-cells. It takes ten to fifteen minutes a unit and is the check to run before a layout is started. Negative slack is
+cells or on an untimed port or endpoint. It takes ten to fifteen minutes a unit and is the check to run before a layout is started. Negative slack is
 printed but does not fail it, because wires are not known before placement.
 
 Layout
@@ -435,6 +444,6 @@ Layout
 ``make pnr`` lays out the units of the 256 KiB build with the flow and the port budgets described in
 :doc:`microarchitecture` (Layout). ``syn/pnr/check_layout.py`` writes one line per unit to
 ``build/pnr/UNIT/check.txt`` and ``syn/run_pnr.sh`` collects them in ``build/pnr/summary.txt``. A unit fails when its
-flow stops, runs past ``CHT_PNR_TIMEOUT`` (8 hours by default), or leaves a report or section that the check cannot
-read. The results of each unit, with the revision it was laid out from, are given with the measured results in the
+flow stops, runs past ``CHT_PNR_TIMEOUT`` (8 hours by default), leaves an untimed port or endpoint, or leaves a report
+or section that the check cannot read. The results of each unit, with the revision it was laid out from, are given with the measured results in the
 README.

@@ -9,3 +9,7 @@ set_input_delay -clock core_clock -max [expr {0.30 * $clock_period}] $data_input
 set_input_delay -clock core_clock -min [expr {0.05 * $clock_period}] $data_inputs
 set_output_delay -clock core_clock -max [expr {0.30 * $clock_period}] [all_outputs]
 set_output_delay -clock core_clock -min [expr {0.05 * $clock_period}] [all_outputs]
+
+# neighbouring cells, as in the unit layouts, so that the reset net is buffered and timed from a real driver
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R $data_inputs
+set_load 2 [all_outputs]
