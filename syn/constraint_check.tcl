@@ -7,10 +7,14 @@ proc constraint_check {report scratch} {
   set stream [open $scratch]
   while {[gets $stream line] >= 0} {
     if {![regexp {^set_(input|output)_delay (.*) \[get_ports \{(.*)\}\]$} $line -> direction options names]} {
-      if {[regexp {^set_(input|output)_delay } $line]} {
+      if {[regexp {^\s*set_(input|output)_delay\M} $line]} {
         close $stream
         error "constraint_check: unparsed line in $scratch: $line"
       }
+      continue
+    }
+    # a delay without a clock times nothing
+    if {![regexp { -clock \[get_clocks } $options]} {
       continue
     }
     set limits {min max}
@@ -69,9 +73,11 @@ proc constraint_check {report scratch} {
   puts $report "ports_without_delay [llength $missing]"
 
   # check_setup names each unconstrained endpoint on its own line after its summary line
-  set clean [sta::with_output_to_variable text {check_setup -verbose -unconstrained_endpoints}]
+  sta::redirect_string_begin
+  set failed [catch {check_setup -verbose -unconstrained_endpoints} clean]
+  set text [sta::redirect_string_end]
   puts $text
-  if {$clean ni {0 1}} {
+  if {$failed || $clean ni {0 1}} {
     error "constraint_check: check_setup failed: $clean"
   }
   set endpoints 0

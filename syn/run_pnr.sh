@@ -48,6 +48,6 @@ done
 wait || true
 
 for unit in $units; do
-  head -n 1 "build/pnr/$unit/check.txt" 2>/dev/null || echo "$unit FAIL no check result"
+  head -n 1 "build/pnr/$unit/check.txt" 2>/dev/null | grep . || echo "$unit FAIL no check result"
 done | tee build/pnr/summary.txt
 ! grep -qv "^[a-z_]* PASS" build/pnr/summary.txt

@@ -71,9 +71,11 @@ def read_keys(path, keys):
     try:
         with open(path) as report:
             for number, line in enumerate(report, 1):
-                row = re.fullmatch(r"(\w+) (-?[0-9.]+)( ps)?", line.strip())
+                row = re.fullmatch(r"(\w+) (-?[0-9]+(?:\.[0-9]+)?)( ps)?", line.strip())
                 if not row:
                     raise ReportError(f"{path}:{number}: cannot parse '{line.strip()}'")
+                if row.group(1) in values:
+                    raise ReportError(f"{path}:{number}: {row.group(1)} given twice")
                 values[row.group(1)] = float(row.group(2))
     except OSError as error:
         raise ReportError(str(error))

@@ -33,9 +33,13 @@ def signoff(text, failures):
     values = {}
     for line in text.splitlines():
         fields = line.split()
-        if len(fields) == 2 and fields[0] in ("unrouted_nets", *GAPS) and fields[1].isdigit():
+        if len(fields) == 2 and fields[0] in ("unrouted_nets", *GAPS) and re.fullmatch(r"[0-9]+", fields[1]):
+            if fields[0] in values:
+                failures.append(f"{fields[0]} given twice in 6_signoff.rpt")
             values[fields[0]] = int(fields[1])
         elif len(fields) == 4 and fields[0] == "slack" and fields[1] in CORNERS and fields[2] in CHECKS:
+            if (fields[1], CHECKS[fields[2]]) in values:
+                failures.append(f"slack {fields[1]} {fields[2]} given twice in 6_signoff.rpt")
             try:
                 values[(fields[1], CHECKS[fields[2]])] = float(fields[3])
             except ValueError:
