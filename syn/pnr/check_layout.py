@@ -113,9 +113,8 @@ def main():
         f"macros {show(macros)}",
         f"drc {show(drc)}",
         f"unrouted {show(values.get('unrouted_nets'))}",
-        f"unconstrained_ports {show(values.get('ports_without_delay'))}",
-        f"unconstrained_endpoints {show(values.get('unconstrained_endpoints'))}",
     ]
+    row += [f"{key} {show(values.get(key))}" for key in GAPS]
     for corner in CORNERS:
         for check in CHECKS.values():
             row.append(f"{corner.lower()}_{check} {show(values.get((corner, check)))}")
