@@ -7,6 +7,7 @@ UNITS = ["cht_up_port", "cht_tag_pipe", "cht_mshr", "cht_data_path", "cht_salt_m
 INSTANCES = {"u_up": "cht_up_port", "u_tag": "cht_tag_pipe", "u_mshr": "cht_mshr", "u_dp": "cht_data_path",
              "u_salt": "cht_salt_mgr", "u_regs": "cht_apb_regs"}
 MACRO = re.compile(r"fake(ram|regfile)")
+GAPS = {"ports_without_delay": "ports without both delays", "unconstrained_endpoints": "unconstrained endpoints"}
 
 
 class ReportError(Exception):
@@ -98,8 +99,7 @@ def main():
         modules = read_stat(args.stat)
         total, macros = count(modules, TOP)
         buffer = read_keys(args.buffer, ["cells_before", "cells", "macros"])
-        timing = [read_keys(path, ["worst_slack", "worst_hold_slack", "tns", "ports_without_delay",
-                                   "unconstrained_endpoints"]) for path in args.timing]
+        timing = [read_keys(path, ["worst_slack", "worst_hold_slack", "tns", *GAPS]) for path in args.timing]
 
         # both tools must count the same synthesized netlist
         if buffer["cells_before"] != total or buffer["macros"] != macros:
@@ -137,8 +137,7 @@ def main():
             status = 1
     # a port or endpoint left untimed fails either step, since its slack is not in the figures
     for step, report in (("synthesis", timing[0]), ("buffered", timing[1])):
-        for key, name in (("ports_without_delay", "ports without both delays"),
-                          ("unconstrained_endpoints", "unconstrained endpoints")):
+        for key, name in GAPS.items():
             if report[key]:
                 print(f"{args.build:8} {step:10} {report[key]:.0f} {name}")
                 status = 1
