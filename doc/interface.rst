@@ -194,9 +194,8 @@ entries and response space act on the channels only by keeping requests in their
 AXI4 has no flow control per domain, so a request whose queue is full holds its channel for every domain until the queue
 drains. Requesters are expected to bound their outstanding requests, as cores do. The isolation figures hold while every
 domain keeps at most ``MSHR_QUOTA`` + 4 requests outstanding, reads and writes together, under at most ``ORDER_IDS`` IDs
-in each direction. For the same reason, domains that share the AR channel and keep more requests
-outstanding than their queues hold are not always ready, and their admissions follow the channel's order rather than
-their weights.
+in each direction. For the same reason, domains that share the AR channel and keep more requests outstanding than their
+queues hold are not always ready, and their admissions follow the channel's order rather than their weights.
 
 Timing
 ~~~~~~
@@ -267,11 +266,11 @@ Placement
 
 A line address ``A`` (bits 47:6 of the byte address) is ``{tag, index}`` with ``index`` its low ``INDEX_BITS`` bits.
 Line ``A`` can sit in bank ``i`` only at set ``H(tag, ks[i]) ^ salt_right[i] ^ index``, with the salts of the epoch it
-was installed in. ``H`` and the key stream ``ks`` are defined in :doc:`microarchitecture` (section Salted placement).
-A miss installs the line in one of the R candidates, chosen by the candidate-choice LFSR, within the ways its domain may
-use. Inside a set the lowest-numbered invalid way is used first, otherwise tree-PLRU chooses. Under a way mask or at a cap,
-tree-PLRU walks from the root and at each node takes the half it points to, or the other half when that one holds no
-eligible way.
+was installed in. ``H`` and the key stream ``ks`` are defined in :doc:`microarchitecture` (section Salted placement). A
+miss installs the line in one of the R candidates, chosen by the candidate-choice LFSR, within the ways its domain may
+use. Inside a set the lowest-numbered invalid way is used first, otherwise tree-PLRU chooses. Under a way mask or at a
+cap, tree-PLRU walks from the root and at each node takes the half it points to, or the other half when that one holds
+no eligible way.
 
 Domains
 -------

@@ -77,8 +77,8 @@ Salts are drawn from the TRNG port in this order, for each bank ``i = 0 .. R-1``
 both of its words are drawn again. The candidate-choice LFSR seed follows as one word, and a zero seed is drawn again.
 
 The candidate-choice LFSR is a 32-bit Galois LFSR with polynomial ``x^32 + x^22 + x^2 + x + 1``. One step is
-``s = s[0] ? (s >> 1) ^ 32'h80200003 : s >> 1``. Every FILL that is not retried advances it by 8 steps, including one that
-installs nothing (FILL_BYPASS). A failed fill has no FILL and leaves it unchanged. The chosen bank is the low
+``s = s[0] ? (s >> 1) ^ 32'h80200003 : s >> 1``. Every FILL that is not retried advances it by 8 steps, including one
+that installs nothing (FILL_BYPASS). A failed fill has no FILL and leaves it unchanged. The chosen bank is the low
 ``log2(R)`` bits of the new state (bank 0 when R is 1).
 
 Upstream port
@@ -1058,11 +1058,11 @@ halfway through placement was far above what the global router later found. Ever
 placer on a die sized for 40 % utilization, except ``cht_up_port``, whose die is sized for 25 % so that its 28
 register-file macros and their halos leave room for the cells.
 
-A unit passes when every net is routed, the detailed router leaves no DRC violation, neither corner has negative
-setup or hold slack, and every port and endpoint is timed. ``syn/pnr/check_layout.py`` reads these figures from the flow's reports and fails on a violation,
-on a missing report or section, and on a line it cannot parse. ``syn/run_pnr.sh`` runs at most two units at once
-(``CHT_PNR_PARALLEL``, ``NUM_CORES`` each) and takes the units to lay out as arguments or from ``CHT_PNR_UNITS``, and
-otherwise lays out all six.
+A unit passes when every net is routed, the detailed router leaves no DRC violation, neither corner has negative setup
+or hold slack, and every port and endpoint is timed. ``syn/pnr/check_layout.py`` reads these figures from the flow's
+reports and fails on a violation, on a missing report or section, and on a line it cannot parse. ``syn/run_pnr.sh`` runs
+at most two units at once (``CHT_PNR_PARALLEL``, ``NUM_CORES`` each) and takes the units to lay out as arguments or from
+``CHT_PNR_UNITS``, and otherwise lays out all six.
 
 Each run lays out a copy of ``rtl/`` and ``syn/`` under ``build/pnr/UNIT`` and records the commit it started from.
 The cell counts, slacks and layout results of each unit are given with the measured results in the README.

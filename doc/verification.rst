@@ -435,15 +435,15 @@ Unit checks
 ``make unit-check UNIT=name`` (``syn/unit_check.sh``) synthesizes one unit of the 256 KiB build with the layout's own
 configuration and times the netlist against ``syn/pnr/unit.sdc`` after buffering, before placement. It prints the unit's
 cells, worst setup and hold slack and the worst slack of every failing group of endpoints, and it fails above 40,000
-cells or on an untimed port or endpoint. It takes ten to fifteen minutes a unit and is the check to run before a layout is started. Negative slack is
-printed but does not fail it, because wires are not known before placement.
+cells or on an untimed port or endpoint. It takes ten to fifteen minutes a unit and is the check to run before a layout
+is started. Negative slack is printed but does not fail it, because wires are not known before placement.
 
 Layout
 ------
 
 ``make pnr`` lays out the units of the 256 KiB build with the flow and the port budgets described in
-:doc:`microarchitecture` (Layout). ``syn/pnr/check_layout.py`` writes one line per unit to
-``build/pnr/UNIT/check.txt`` and ``syn/run_pnr.sh`` collects them in ``build/pnr/summary.txt``. A unit fails when its
-flow stops, runs past ``CHT_PNR_TIMEOUT`` (8 hours by default), leaves an untimed port or endpoint, or leaves a report
-or section that the check cannot read. The results of each unit, with the revision it was laid out from, are given with the measured results in the
-README.
+:doc:`microarchitecture` (Layout). ``syn/pnr/check_layout.py`` writes one line per unit to ``build/pnr/UNIT/check.txt``
+and ``syn/run_pnr.sh`` collects them in ``build/pnr/summary.txt``. A unit fails when its flow stops, runs past
+``CHT_PNR_TIMEOUT`` (8 hours by default), leaves an untimed port or endpoint, or leaves a report or section that the
+check cannot read. The results of each unit, with the revision it was laid out from, are given with the measured results
+in the README.
